@@ -1,0 +1,4 @@
+rtl/common/mkc_secded_enc.sv
+rtl/common/mkc_secded_dec.sv
+dv/checkers/mkc_secded_dec_checker.sv
+dv/unit/secded/tb_secded.sv
