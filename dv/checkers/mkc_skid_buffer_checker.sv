@@ -18,9 +18,16 @@ module mkc_skid_buffer_checker #(
 
   // A stall on the output reaches the input one cycle later, never sooner.
   property p_ready_after_free;
-    @(posedge clk) disable iff (!rst_n) !out_valid |=> in_ready;
+    @(posedge clk) disable iff (!rst_n) !out_valid && $past(rst_n) |=> in_ready;
   endproperty
   assert property (p_ready_after_free) else $error("skid buffer not ready after draining");
+
+  // No transfer is taken while the logic behind the buffer is in reset.
+  always_comb begin
+    if (!rst_n) begin
+      assert (!in_ready) else $error("skid buffer ready during reset");
+    end
+  end
 
 endmodule
 

@@ -18,8 +18,9 @@ module mkc_skid_buffer #(
   logic [WIDTH-1:0] skid_data_q;
   logic             main_load;
   logic             skid_load;
+  logic             ready_q;     // low in reset and in the first cycle after it
 
-  assign in_ready  = ~skid_valid_q;
+  assign in_ready  = ~skid_valid_q & ready_q;
   assign out_valid = main_valid_q;
   assign out_data  = main_data_q;
 
@@ -31,7 +32,9 @@ module mkc_skid_buffer #(
     if (!rst_n) begin
       main_valid_q <= 1'b0;
       skid_valid_q <= 1'b0;
+      ready_q      <= 1'b0;
     end else begin
+      ready_q <= 1'b1;
       if (main_load) begin
         main_valid_q <= skid_valid_q | (in_valid & in_ready);
       end

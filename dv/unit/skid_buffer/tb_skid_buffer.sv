@@ -42,7 +42,7 @@ module tb_skid_buffer;
     next_value = '0;
     in_data    = '0;
     @(posedge clk);
-    // the first cycle after reset must already accept
+    // valid is offered from the first cycle after reset; ready follows a cycle later
     #1;
     rst_n = 1'b1;
 

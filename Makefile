@@ -1,0 +1,64 @@
+# Mackerel-IOCU build targets
+SHELL   := /bin/bash
+BUILD   ?= build
+TOP     := mkc_iocu
+RTL_F   := rtl/mkc_iocu.f
+CONFIGS := default small large mixed
+WAIVERS := rtl/lint/verilator_waivers.vlt
+
+.PHONY: all lint test elab model mutants synth clean
+
+all: lint test elab
+
+# LINT
+# Verilator -Wall and slang on every shipped configuration; one PASS or FAIL line each.
+lint:
+	@mkdir -p $(BUILD)/lint
+	@status=0; for config in $(CONFIGS); do \
+	  params="$$(awk -v c=$$config '$$1 == c { $$1 = ""; print }' dv/configs.list)"; \
+	  if verilator --lint-only -Wall $(WAIVERS) --top-module $(TOP) $$params -f $(RTL_F) \
+	      > $(BUILD)/lint/verilator.$$config.log 2>&1; then \
+	    echo "PASS lint_verilator_$$config"; \
+	  else \
+	    echo "FAIL lint_verilator_$$config"; grep -E '%(Warning|Error)' $(BUILD)/lint/verilator.$$config.log | head -20; status=1; \
+	  fi; \
+	  if slang --quiet --top $(TOP) $$params -f $(RTL_F) > $(BUILD)/lint/slang.$$config.log 2>&1; then \
+	    echo "PASS lint_slang_$$config"; \
+	  else \
+	    echo "FAIL lint_slang_$$config"; grep -E '(warning|error)' $(BUILD)/lint/slang.$$config.log | head -20; status=1; \
+	  fi; \
+	done; exit $$status
+
+# TEST
+test:
+	BUILD=$(abspath $(BUILD)) dv/run_tests.sh
+
+# ELAB
+# Yosys reads the whole design through slang; check fails on loops, undriven or
+# multiply driven nets, and no latch cell may remain after proc.
+ELAB_CHECK := hierarchy -check -top $(TOP); proc; opt_clean; check -assert; \
+	select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@status=0; for config in $(CONFIGS); do \
+	  params="$$(awk -v c=$$config '$$1 == c { $$1 = ""; print }' dv/configs.list)"; \
+	  if TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$$config.log \
+	      -p "read_slang --top $(TOP) $$params -f $(RTL_F); $(ELAB_CHECK)" > /dev/null 2>&1; then \
+	    echo "PASS elab_$$config"; \
+	  else \
+	    echo "FAIL elab_$$config"; grep -iE '(warning|error|assert)' $(BUILD)/elab/$$config.log | head -20; status=1; \
+	  fi; \
+	done; exit $$status
+
+# MODEL
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD)
+
+# SYNTH
+# Full default design through Yosys and the ASAP7 libraries, timed at 333 MHz.
+synth:
+	$(MAKE) -C syn BUILD=$(abspath $(BUILD))/synth

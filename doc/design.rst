@@ -1,0 +1,635 @@
+======================
+Mackerel-IOCU design
+======================
+
+The bridge is seven units around two SECDED buffers. The AXI front end turns
+bursts into line operations and owns the write buffer. The ordering engine
+decides when each line may go to the fabric and when each write may commit.
+The write and read trackers run one state machine per line, and the read
+tracker also owns the read buffer and the return reorder. The fabric port
+formats messages and keeps credits and the retry lists. The containment unit
+watches for failures and timeouts, and the registers give software its view.
+What is seen at the ports is specified in *Mackerel-IOCU interface*, and this
+document covers how the design meets it.
+
+::
+
+            AW/W/AR                                   fabric TX
+   AXI ---> mkc_axi_frontend ---> mkc_order_engine ---> mkc_fabric_port ---> homes
+    ^        (write buffer)          |        ^           ^      |
+    |B                               v        |           |      | RX
+    +------- mkc_wr_tracker <--------+--------+-----------+------+
+    |R                                                           |
+    +------- mkc_rd_tracker (read buffer) <----------------------+
+                      \                                   /
+                       +--> mkc_containment <--> mkc_regs <--- APB
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Unit
+     - Module
+     - Holds
+   * - AXI front end
+     - ``mkc_axi_frontend``
+     - AW, W and AR skid buffers, the write and read splitters, line
+       assembly, the write buffer with byte masks and poison, stream marks
+   * - Ordering engine
+     - ``mkc_order_engine``
+     - Line address and stream of every tracker, the write age matrix, the
+       commit pick, the hazard CAM, the read fence queue
+   * - Write tracker
+     - ``mkc_wr_tracker``
+     - One state machine per write tag, the write burst table, B ordering
+   * - Read tracker
+     - ``mkc_rd_tracker``
+     - One state machine per read tag, the read buffer, the read burst table,
+       the R scheduler
+   * - Fabric port
+     - ``mkc_fabric_port``
+     - TX arbiters and credit counters, RX input registers and credit return,
+       the per-slice retry lists
+   * - Containment
+     - ``mkc_containment``
+     - Stream states, failure-pending bits, the abort queue, the timeout
+       wheel, the error log and counters, the interrupt
+   * - Registers
+     - ``mkc_regs``
+     - The APB4 slave and the per-stream configuration
+
+A tracker index is the line's buffer slot and, for writes, its fabric tag.
+Read tracker r is fabric tag ``NUM_WR_TRACKERS`` + r. Inside the block every
+tag is a 7-bit index (``mkc_idx_t``) whose kind is known from the port it
+travels on, so a fabric response indexes its tracker and nothing searches.
+Burst table entries are indexed the same way, with ``NUM_WR_TRACKERS`` write
+burst entries and ``NUM_RD_TRACKERS`` read burst entries.
+
+Every inter-unit event is a single-cycle pulse whose struct carries its own
+valid bit. Ports named ``_q`` are driven straight from a flop.
+
+Front end
+=========
+
+The AW, W and AR channels enter through skid buffers, so the ready outputs
+come from flops. An AW takes the lowest free write burst entry, which the
+write tracker offers on ``wt_fe_burst_free_*``, and an AR the lowest free read
+burst entry. In the acceptance cycle the front end checks the stream number
+and the stream state and announces the burst on ``fe_all_wburst_alloc`` or
+``fe_all_rburst_alloc`` (``mkc_burst_alloc_t``). A burst with a stream out of
+range, or of a stream that is not NORMAL, is announced with ``err`` set.
+
+Write splitter
+--------------
+
+The write splitter takes the oldest accepted AW and emits one line op per
+cycle on ``fe_all_wr_alloc`` (``mkc_wr_alloc_t``). A new op starts at each
+change of line and at the wrap point of an unaligned WRAP. Each op takes the
+free write tag offered on ``wt_fe_tag_free_*`` and stalls while none is
+offered. An op of a burst that is ``err``, or that an abort of its stream has
+marked, is sent with ``has_tag`` clear. ``last`` flags the final op of a burst.
+
+When ``cu_all_abort`` is valid, every burst of that stream in the AW queue, in
+the AR store and in either splitter is marked, including the op being split in
+that same cycle, which must not take a tag. Marks stay on a burst for its
+lifetime.
+
+Line assembly and the write buffer
+----------------------------------
+
+W beats follow the op order. Beats of one op are merged into a line register
+by strobe, with later beats winning. Poison is ORed per chunk over beats that
+strobe that chunk. When the op's last beat is in, the line is written once into
+the write buffer at its tag with SECDED check bits, and ``fe_wt_wline``
+(``mkc_wline_t``) reports it, with ``full`` set when all 64 bytes were strobed
+and ``wlast`` when the op held the burst's WLAST beat. The fakeregfile has no
+write mask, which is why a partial line is assembled first and written once.
+W beats of an op without a tag are taken and dropped, and ``fe_wt_wline`` is
+still sent.
+
+The fabric port reads the buffer on ``fp_fe_wbuf_rd_*`` and gets the row
+back on ``fe_fp_wbuf_*_q`` exactly ``WBUF_RD_LAT`` (3) cycles later: the RAM
+read, a register on the macro output, then SECDED correction and a register.
+The read returns the corrected data, the row's mask and poison and a
+double-bit flag per chunk. Chunks with no strobed byte report neither a
+double-bit nor a single-bit error. A corrected single-bit error is reported on
+``fe_cu_err`` as ``EVT_WBUF_SEC``, and a line written with poison as
+``EVT_DEV_POISON``.
+
+Read splitter
+-------------
+
+Read bursts are split only after the ordering engine releases them on
+``oe_fe_rburst_release``. The splitter emits one op per cycle on
+``fe_all_rd_alloc`` (``mkc_rd_alloc_t``) with a read tag. Each op carries the
+AXI beats it returns as a run from a first row and an optional run from the
+other row. Because every wrap point starts a new op, an op never needs a third
+run. An op of a burst released with ``err`` or marked while splitting has no
+tag.
+
+``fe_cu_stream_busy`` is set for a stream while the front end holds an
+accepted burst of it that is not fully split or an op whose W beats have not
+all arrived.
+
+Ordering engine
+===============
+
+The ordering engine stores the line address and stream of every tracker at
+allocation and exports them as flop arrays (``oe_all_*_line_addr``,
+``oe_all_*_stream``) to the fabric port and containment. Every wait it keeps
+points back to an older operation in allocation order, with the write first
+when a write and a read allocate in one cycle, so the oldest operation can
+always finish and nothing deadlocks inside the bridge.
+
+Each new entry is built from next-cycle state. An age row leaves out a write
+that retires in the allocation cycle, a fence vector leaves out writes that
+complete or retire in its snapshot cycle, and the CAMs ignore entries that
+leave in the lookup cycle. A bit set from current-cycle state would never be
+cleared.
+
+Age matrix and commit pick
+--------------------------
+
+The age matrix has one row per write tag. On allocation, row[tag] is set to
+every live write of the same stream, relaxed ones included. A write is live
+from allocation until it retires, which happens on its registered pick
+(``oe_all_ack_q``) or on ``wt_oe_drop_retire``. A retiring write clears its
+column.
+
+Each cycle the engine picks at most one write:
+
+* commit candidate i: ``wt_oe_cmp_ok_vec[i]``, not picked, relaxed or
+  ``row[i] & ~picked`` empty, and the stream not held by ``cu_oe_hold``,
+* abort candidate i: ``wt_oe_abort_ack_vec[i]``, not picked, and the stream
+  not held.
+
+Commit and abort picks take turns when both kinds exist. A pick needs
+``fp_oe_ack_credit_ok``. The picked bit is set at once, and the pick is
+registered into ``oe_all_ack_q`` (``mkc_ack_t``) the next cycle, which is the
+retire.
+
+Hazard CAM
+----------
+
+The hazard CAM has one entry per write and read tracker: line address, valid,
+tail bit, predecessor tag and blocked. A new write op and a new read op can be
+looked up in one cycle. Each matches only the entry of its line that holds the
+tail bit, records it as predecessor, takes the tail bit and is blocked. The
+read also compares against the write allocated in the same cycle. The lookup
+and the entry write sit in one stage so back-to-back ops on one line see each
+other. ``oe_wt_blocked`` and ``oe_rt_blocked`` are high while an op waits for
+its predecessor.
+
+A write leaves the CAM when it retires and a read on ``rt_oe_release`` (its
+last data flit, or its late data after a timeout). The leaving entry clears its
+successor's blocked bit. A dropped write stays in its chain until it has been
+unblocked and has taken its W data.
+
+Read fences
+-----------
+
+A strict read burst that is not ``err`` records, on ``fe_all_rburst_alloc``,
+the count of write bursts accepted so far (an AW in the same cycle included).
+It waits in an in-order FIFO until the count of fully split write bursts
+reaches that number. It then snapshots its fence vector (live writes of its
+stream that neither hold an OK completion nor have been picked) into the fence
+queue of ``FENCE_DEPTH`` (16) entries. Bits clear when the write gets an OK
+completion or retires, and never on an error completion. An entry with a clear
+vector whose stream is not held is released.
+
+Relaxed and ``err`` read bursts go into a separate FIFO and are released at
+once. ``oe_fe_rburst_release`` sends one burst per cycle, oldest first within
+each source, alternating between the two. The FIFOs hold burst indices and
+are sized ``NUM_RD_TRACKERS``, so they cannot overflow.
+
+Abort
+-----
+
+On ``cu_all_abort`` (stream s, failing tag f), the engine drives
+``oe_wt_abort_vec[j]`` = live[j] & row[j][f] & ~picked[j] in the same cycle,
+which is every younger uncommitted write of the stream. It also marks every
+strict read burst of stream s that it still holds, waiting or fenced, so it is
+released with ``err``.
+
+Write tracker
+=============
+
+Each write tag runs through these states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - State
+     - Meaning
+   * - IDLE
+     - Free
+   * - WAIT_DATA
+     - Allocated, W beats not all in
+   * - READY
+     - Line in the buffer, requests the write lane when not blocked
+   * - SENT
+     - Request out, waiting for grant or retry
+   * - RETRY
+     - On its slice's retry list in the fabric port
+   * - GRANTED
+     - Data may be sent
+   * - DATA_SENT
+     - Data out, waiting for the completion
+   * - DONE
+     - Completion held, waiting for its pick
+
+Flags beside the state record that the write was aborted, timed out, saw a
+double-bit error or failed. ``wt_fp_req_vec`` is READY, not blocked and not
+aborted, and the request leaves READY in the cycle the fabric port picks it
+(``fp_all_wr_req_sent``). ``wt_oe_cmp_ok_vec`` is set for an OK completion of
+a write that has neither failed nor been aborted, and ``wt_oe_abort_ack_vec``
+for any other completion. Both clear on the tag's ``oe_all_ack_q``, which
+frees the tag.
+
+A completion outside DATA_SENT, or one that names a read tag, is dropped and
+reported on ``wt_cu_err`` as ``ERR_PROTOCOL``. Failures go out on
+``wt_cu_fail`` (``mkc_fail_t``), combinationally in the cycle they are seen:
+port 0 for completion errors, port 1 for a double-bit error at data send, port
+2 for a timeout. A timeout is taken only while the tag waits for its
+completion, and a completion in the same cycle wins.
+
+An abort mark on a tag that has not been sent drops it. It never requests, and
+once its W line is in and it is unblocked it retires on ``wt_oe_drop_retire``,
+one per cycle. A sent tag finishes the protocol and acknowledges abort.
+
+Burst table and B
+-----------------
+
+Each write burst entry holds the AXI ID, stream, B mode (sampled from
+``rg_wt_b_late`` at acceptance), an error flag, the count of lines
+outstanding, and whether the split is complete and WLAST has been seen. In
+early mode B is ready at ``fe_wt_wline`` with ``wlast``. In late mode it is
+ready when the split is complete, WLAST is in and every tagged line has
+retired. Per-ID order uses an ID CAM with a tail bit and a predecessor pointer,
+like the hazard CAM. B leaves through a registered output, one per cycle, and
+the entry is freed when its B has gone and its lines have retired.
+
+Read tracker and return reorder
+===============================
+
+Each read tag runs through WAIT (blocked or waiting to send), SENT, RETRY,
+DATA (flits arriving) and DONE (every row in the buffer), and is then held
+until its R beats have left. ``rt_fp_req_vec`` is allocated, not sent and not
+blocked. Flits of a line may arrive in either order, at most one per cycle, and
+each is written into the read buffer with SECDED in the cycle it arrives or
+the next. Status and poison are kept per row. The last flit of a line raises
+``rt_oe_release`` and, for a bad status or poison, one ``ERR_RD_DATA`` or
+``ERR_RD_POISON`` record.
+
+The read burst table keeps the lines of each burst in op order and the bursts
+of each ID in AR order, with the same ID CAM scheme as the write side. Each
+cycle the R scheduler picks one burst that is the oldest of its ID and whose
+current line is DONE, untagged or timed out. It reads the buffer row of the
+next beat, registers the macro output, corrects it with SECDED, registers again
+and sends the beat. Beats of different IDs interleave. The output FIFO is
+credited, so order holds under RREADY backpressure. A double-bit error on read
+is reported as ``ERR_RBUF_DED`` and a correction as ``EVT_RBUF_SEC``.
+
+A tag is freed when its last R beat has left and it has released the CAM. A
+timed-out tag returns SLVERR beats and keeps its slot until its late data has
+arrived.
+
+Fabric port
+===========
+
+TX requests use two lanes. Each cycle each lane sends a resend if one is
+ready, else a new request picked round robin from the request vector when the
+lane counter is above zero. The slice comes from ``mkc_slice_hash`` on the
+line address in the engine's arrays. Request outputs are registered.
+
+The data channel picks a granted tag round robin once it holds credits for
+all of its flits, counting flits already committed to, reads the buffer rows
+and sends one flit per cycle. Flit poison is the stored poison ORed with the
+double-bit flags. ``fp_wt_data_sent`` marks the last flit, with ``ded`` set
+when any enabled chunk had a double-bit error. It is raised no later than the
+cycle that flit is at the port.
+
+The acknowledge for ``oe_all_ack_q`` goes out in the same cycle or the next.
+``fp_oe_ack_credit_ok`` tells the engine that the response counter can pay for
+a pick this cycle, counting a pick made last cycle as paid.
+
+On RX every message is registered and decoded in the next cycle, so RX never
+backs up. After reset the port raises each RX credit wire for ``RX_CREDITS``
+cycles and then once per consumed message. A tag of ``NUM_WR_TRACKERS`` or more
+is a read tag, and one past both ranges is a protocol error. One bit per tag is
+set when a request or resend goes and cleared by its grant, retry or first
+data flit. A grant or retry whose bit is clear is dropped and reported on
+``fp_cu_err``. Grants, completions and retries go out on ``fp_all_rx_req``
+(``mkc_rx_req_t``) and ``fp_all_rx_rsp`` (``mkc_rx_rsp_t``), and read flits
+on ``fp_rt_rx_dat`` (``mkc_rx_dat_t``).
+
+The retry lists are one linked list per slice through a next pointer per tag,
+with a head and tail per slice and a count of unmatched credit grants. A retry
+is filed under the slice of its own request (the hash), not the message field.
+A credit grant with a slice of ``NUM_SLICES`` or more is a protocol error.
+
+Containment
+===========
+
+Containment keeps the state of every stream (``mkc_stream_state_e``) and a
+failure-pending bit. ``cu_oe_hold[s]`` is the pending bit ORed with any
+``wt_cu_fail`` of stream s in the current cycle, so the engine stops picks and
+fence releases for the stream in the very cycle the failure is seen. Each
+failure queues one abort broadcast, sent registered on ``cu_all_abort``
+(``mkc_abort_t``) one per cycle in arrival order, and the pending bit clears
+the cycle after the stream's last queued broadcast has gone.
+
+The timeout wheel keeps a coarse deadline per tracker, written on the first
+send as the coarse time (cycle count shifted right by ``TICK_SHIFT``) plus the
+stream's timeout plus one. A scan pointer visits one write and one read
+tracker per cycle and raises ``cu_wt_timeout`` or ``cu_rt_timeout`` when the
+tracker still waits, its deadline has passed and its stream's timeout is not
+zero. The comparison is made modulo one bit more than the deadline width to
+survive the wrap of the coarse time.
+
+Error sources (``wt_cu_fail``, ``fe_cu_err``, ``wt_cu_err``, ``rt_cu_err``,
+``fp_cu_err``) each have a holding register. A round-robin arbiter moves one
+record (``mkc_err_record_t``) per cycle into the 16-entry log FIFO, adding the
+fabric tag and the line address from the engine's arrays. A record that finds
+its holding register full is counted as lost. Counters, status bits and the
+per-stream error counts are updated from the events themselves, so the
+interrupt never waits for the log. ``irq`` is a flop of the unmasked status.
+
+A stream is idle when none of ``fe_cu_stream_busy``, ``wt_cu_stream_busy``,
+``rt_cu_stream_busy`` and ``oe_cu_stream_busy`` is set for it.
+
+Registers
+=========
+
+The APB4 slave decodes the map of the interface document with zero wait
+states. Configuration leaves on ``rg_wt_b_late``, ``rg_cu_timeout`` and
+``rg_cu_int_mask``, and commands (drain, re-enable, log pop, interrupt clear)
+as one-cycle pulses on ``rg_cu_cmd`` (``mkc_reg_cmd_t``). Status comes back
+from containment.
+
+Common pieces
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Use
+   * - ``mkc_pkg``
+     - Widths, message formats, event structs, slice hash, register map
+   * - ``mkc_secded_enc``, ``mkc_secded_dec``
+     - (72,64) extended Hamming code per 64-bit chunk
+   * - ``mkc_ram_1r1w``
+     - 1R1W RAM with a registered read, behavioral in simulation and tiled
+       from fakeregfile macros in the ASAP7 flow
+   * - ``mkc_fifo``, ``mkc_skid_buffer``
+     - Flop FIFO and two-entry skid buffer
+   * - ``mkc_find_first``, ``mkc_rr_arbiter``
+     - Priority and round-robin pick
+
+Signals between units
+=====================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 16 32
+
+   * - Signal
+     - Type
+     - From, to
+     - Meaning
+   * - ``fe_all_wburst_alloc``
+     - ``mkc_burst_alloc_t``
+     - fe to wt, oe
+     - AW accepted into a burst entry
+   * - ``fe_all_wr_alloc``
+     - ``mkc_wr_alloc_t``
+     - fe to wt, oe
+     - One write line op split
+   * - ``fe_wt_wline``
+     - ``mkc_wline_t``
+     - fe to wt
+     - W beats of a line op all taken
+   * - ``fe_all_rburst_alloc``
+     - ``mkc_burst_alloc_t``
+     - fe to rt, oe
+     - AR accepted into a burst entry
+   * - ``fe_all_rd_alloc``
+     - ``mkc_rd_alloc_t``
+     - fe to rt, oe
+     - One read line op split
+   * - ``fe_fp_wbuf_*_q``
+     - data, mask, poison, ded
+     - fe to fp
+     - Write buffer row, 3 cycles after the read
+   * - ``oe_fe_rburst_release``
+     - ``mkc_burst_release_t``
+     - oe to fe
+     - Read burst may be split
+   * - ``oe_all_ack_q``
+     - ``mkc_ack_t``
+     - oe to wt, fp
+     - Registered pick, the retire
+   * - ``oe_wt_blocked``, ``oe_rt_blocked``
+     - vectors
+     - oe to wt, rt
+     - Op waits for a predecessor on its line
+   * - ``oe_wt_abort_vec``
+     - vector
+     - oe to wt
+     - Writes aborted by this cycle's broadcast
+   * - ``wt_oe_cmp_ok_vec``, ``wt_oe_abort_ack_vec``
+     - vectors
+     - wt to oe
+     - Commit and abort candidates
+   * - ``wt_oe_drop_retire``, ``rt_oe_release``
+     - ``mkc_idx_event_t``
+     - wt, rt to oe
+     - Dropped write retires, read leaves the CAM
+   * - ``wt_fp_req_vec``, ``rt_fp_req_vec``
+     - vectors, ``mkc_req_info_t``
+     - wt, rt to fp
+     - Lines ready to request, opcode and relaxed bit
+   * - ``wt_fp_data_vec``
+     - vector
+     - wt to fp
+     - Granted writes
+   * - ``fp_all_wr_req_sent``, ``fp_all_rd_req_sent``
+     - ``mkc_tag_event_t``
+     - fp to wt, rt, cu
+     - Request or resend picked
+   * - ``fp_wt_data_sent``
+     - ``mkc_data_sent_t``
+     - fp to wt
+     - Last flit sent, with double-bit flag
+   * - ``fp_all_rx_req``, ``fp_all_rx_rsp``
+     - ``mkc_rx_req_t``, ``mkc_rx_rsp_t``
+     - fp to wt, rt
+     - Decoded grants, completions and retries
+   * - ``fp_rt_rx_dat``
+     - ``mkc_rx_dat_t``
+     - fp to rt
+     - Read data flit
+   * - ``wt_cu_fail``
+     - ``mkc_fail_t``
+     - wt to cu
+     - Write failures, three ports
+   * - ``*_cu_err``
+     - ``mkc_err_event_t``
+     - fe, wt, rt, fp to cu
+     - Error and counted events
+   * - ``*_cu_stream_busy``, ``*_cu_wait_vec``
+     - vectors
+     - fe, wt, rt, oe to cu
+     - Idle inputs, trackers waiting for the fabric
+   * - ``cu_all_stream_state``
+     - ``mkc_stream_state_e``
+     - cu to fe, rg
+     - Stream states
+   * - ``cu_oe_hold``
+     - vector
+     - cu to oe
+     - Stream has a failure not yet broadcast
+   * - ``cu_all_abort``
+     - ``mkc_abort_t``
+     - cu to fe, oe
+     - Abort broadcast
+   * - ``cu_wt_timeout``, ``cu_rt_timeout``
+     - ``mkc_idx_event_t``
+     - cu to wt, rt
+     - Tracker timed out
+   * - ``rg_cu_cmd``
+     - ``mkc_reg_cmd_t``
+     - rg to cu
+     - Register commands
+
+Commit pipeline
+===============
+
+The commit pick is the one loop the throughput depends on. For strict write A
+followed by strict write B of one stream, both with OK completions:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Cycle
+     - Action
+   * - t
+     - A is a candidate and is picked. picked[A] is set at the clock edge and
+       the response credit is reserved.
+   * - t+1
+     - ``oe_all_ack_q`` carries A. A retires: column A clears, its CAM entry
+       leaves, its tag frees. B's row test sees A as picked, so B is picked.
+   * - t+2
+     - ``oe_all_ack_q`` carries B. The acknowledge of A is at the port (or
+       already was in t+1).
+
+One stream therefore commits a line every cycle. A failure seen in cycle t
+holds the stream in that same cycle, so the last commit of the stream that can
+still leave is the one picked in t-1.
+
+RAMs
+====
+
+Both buffers are 1R1W because each takes one row and gives one row per cycle.
+A row is ``DATA_WIDTH`` data bits plus ``DATA_WIDTH/8`` check bits. There is
+one row per tracker at 512 bits and two at 256 bits, addressed as tag times
+rows per line plus row. Masks, poison and all tracker state are flops. The
+wrapper tiles fakeregfile macros, each 64 bits wide, side by side across the
+row and stacked in depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 18 40
+
+   * - Buffer
+     - Configuration
+     - Rows x bits
+     - ASAP7 macros
+   * - Write buffer
+     - default
+     - 64 x 576
+     - nine fakeregfile_64x64
+   * - Write buffer
+     - 256 bits, 64 trackers
+     - 128 x 288
+     - five fakeregfile_128x64, 32 bits unused
+   * - Write buffer
+     - 128 trackers
+     - 128 x 576
+     - nine fakeregfile_128x64
+   * - Read buffer
+     - default
+     - 96 x 576
+     - nine fakeregfile_128x64, 32 rows unused
+   * - Read buffer
+     - 256 bits, 96 trackers
+     - 192 x 288
+     - ten fakeregfile_128x64, 64 rows unused
+
+The macro output arrives about 0.22 ns after the clock and is registered
+before SECDED decode.
+
+Timing at 3.0 ns
+================
+
+The deep logic gets a stage of its own in every case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Path
+     - Treatment
+   * - Commit pick
+     - A masked reduce of each 64-bit row, then a 64-way pick, about 2 ns.
+       The per-tracker hold bit is expanded from the stream hold vector ahead
+       of the pick.
+   * - Hazard CAM
+     - Two 42-bit compares against up to 256 entries and against each other,
+       then the tail match and predecessor encode, in one stage.
+   * - R scheduler
+     - Per-ID head and line-ready check over the read burst table, then a
+       round-robin pick, with the buffer read in the next stage.
+   * - SECDED after a RAM read
+     - The macro output is registered, decoded and corrected in the next
+       stage and registered again.
+
+Budgets
+=======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - Figure
+     - Target
+     - How the design reaches it
+   * - Strict writes, one stream, 8 slices, completion 30 to 60 cycles
+     - 0.9 lines per cycle
+     - A write tracker lives about 66 cycles (issue, the in-order completion
+       of its window, acknowledge), so 64 trackers give about 0.97.
+   * - The same with 10% of requests retried
+     - 0.75 lines per cycle
+     - With refusals within 4 cycles and grants 8 to 24 cycles after the
+       retry, a tracker lives about 83 cycles, about 0.77.
+   * - Reads, 16 IDs, latency 60 to 100 cycles
+     - 0.9 lines per cycle
+     - A read slot lives about 104 cycles, so 96 slots give about 0.92.
+   * - Strict reads and writes in one stream at 14 GB/s each way
+     - 0.66 lines per cycle each way
+     - Fenced reads wait in the fence queue without a slot, so about 69 of
+       96 read slots are busy.
+   * - Failing completion to interrupt
+     - 16 cycles
+     - Input register, decode and failure, status flop and ``irq`` flop,
+       about 5 cycles. The log arbitration is off this path.
+
+The margins are thin, so the tracker overhead outside the home's latency must
+stay within 10 cycles for writes and for reads.

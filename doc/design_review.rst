@@ -1,0 +1,126 @@
+=============
+Design review
+=============
+
+Before design work began, the architecture plan was given, with the
+requirements, to reviewers who had no part in it. They worked concrete cases
+through the plan cycle by cycle and recomputed its budgets. Every fault below
+comes with the case that breaks it. The plan was changed as stated in the fix
+column, and the interface and design documents describe the fixed design. The
+last column names the test or run that covers each row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 35 32 20
+
+   * - Row
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R1
+     - high
+     - An AW takes write tag 5 while the master holds its W beats back for 40
+       cycles. The line requests the fabric as write-full straight away, the
+       grant reads slot 5 while it still holds the previous line, and stale
+       data commits. Sparse strobes break it the same way.
+     - A write line requests the fabric only after its last W beat is in the
+       write buffer, which is also when full or partial is known.
+     - not yet written
+   * - R2
+     - high
+     - Tag 3 retires in the cycle in which tag 9 of the same stream allocates.
+       Row 9 copies bit 3, nothing ever clears it, tag 3 is reused by a younger
+       write and the two writes wait on each other. Fence vectors, the line CAM
+       and the ID CAMs have the same race.
+     - Every new entry is built from next-cycle state. Writes that retire,
+       complete or leave in the allocation cycle are masked out.
+     - not yet written
+   * - R3
+     - high
+     - Slice 2 refuses tag 7 and sends its credit grant at once. The grant
+       overtakes the retry, finds an empty retry list and is lost, so tag 7 is
+       never resent.
+     - Each slice counts grants that have no refusal yet. A retry that finds
+       the count above zero is resent at once.
+     - not yet written
+   * - R4
+     - high
+     - W1 (flag 1) is acknowledged and W2 (flag 2, same line) is released in
+       the same cycle. W2's request reaches the home before W1's acknowledge,
+       is merged, and the CPU sees flag 2 before the data write between them
+       has completed.
+     - A home obligation: a bridge request for a line the bridge holds blocked
+       waits for that line's acknowledge.
+     - not yet written
+   * - R5
+     - high
+     - The commit pick is registered and the age column clears a cycle later,
+       so the next write of a stream is eligible only every second cycle and
+       one stream commits 0.5 lines per cycle.
+     - A picked write counts as acknowledged in the next cycle's row test, and
+       the response credit is taken at pick time.
+     - not yet written
+   * - R6
+     - high
+     - A data burst and its flag burst of stream 3 wait in the splitter when an
+       older write of the stream fails. The abort reaches only lines that hold
+       tags, the rest split later as normal writes, and after a re-enable the
+       flag commits over the lost data.
+     - The abort marks every burst of the stream that is not fully split. Its
+       remaining lines take no tag and answer SLVERR, and the mark survives a
+       re-enable.
+     - not yet written
+   * - R7
+     - high
+     - T1 (stream 5) holds line L, T2 (stream 3) waits on T1 and T3 waits on
+       T2. Stream 3 is contained, T2 is dropped and releases T3 while T1 is
+       still in flight, so two operations are in flight on L.
+     - A dropped write stays in its line's hazard chain until its predecessor
+       releases it.
+     - not yet written
+   * - R8
+     - high
+     - A dropped write frees tag 20 before its W beat arrives. Tag 20 goes to
+       a line of another stream, the late W beat overwrites slot 20, and the
+       other stream commits the wrong data. The B also leaves before WLAST.
+     - A dropped write keeps its tag until its W data has been taken and
+       discarded, and no B is sent before WLAST.
+     - not yet written
+   * - R9
+     - high
+     - Write F completes with an error. The error clears a strict read's
+       fence bit, and a relaxed younger write is picked for commit in the
+       next cycle, both before the abort marks them. The read returns OKAY
+       over a failed write and the relaxed write commits after the failure.
+     - A per-stream failure-pending bit, set in the cycle the failure is seen,
+       stops commit picks and fence releases of the stream until the marks
+       are in place. Error completions never clear fence bits.
+     - not yet written
+   * - R10
+     - medium
+     - The bridge is reset while the home blocks lines for it and holds
+       reserved credits. The lines stay blocked for good, and a reused tag
+       deadlocks after reset.
+     - A home obligation: on a link reset the home abandons every outstanding
+       transaction of the bridge before it returns its initial credits.
+     - not yet written
+   * - R11
+     - medium
+     - Strict reads and writes in one stream at 14 GB/s each way. Each read
+       holds its tag through a fence wait of about 60 cycles, so a slot lives
+       about 158 cycles and 96 slots carry 0.61 of the 0.66 lines per cycle
+       needed.
+     - Strict read bursts wait in a fence queue before they are split, so a
+       fenced read holds no tag and no buffer slot.
+     - not yet written
+   * - R12
+     - medium
+     - The budget figures were optimistic. A write tracker lives about 66
+       cycles rather than 60 and a read slot about 104 rather than 95, and the
+       retry figure drops below 0.75 lines per cycle if the home refuses later
+       than about 7 cycles.
+     - Budgets corrected, tracker overhead outside the home latency limited to
+       10 cycles, and the home model's refusal and grant latencies fixed in
+       *Mackerel-IOCU verification*.
+     - not yet written

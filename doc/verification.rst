@@ -1,0 +1,318 @@
+==========================
+Mackerel-IOCU verification
+==========================
+
+We verify the bridge at the top level against one transaction-level reference
+model, written from *Mackerel-IOCU interface* without reading the RTL. Where the
+model and the RTL disagree, the interface document decides which one is fixed.
+Expected values come only from the model, the home model or an independent
+calculation, never from the design. Two units that are hard to reach from the
+top, the ordering engine and the fabric port, also get benches of their own.
+
+Testbench
+=========
+
+The top-level bench ``tb_mkc_iocu`` is plain SystemVerilog classes and tasks
+run by Verilator with assertions on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Piece
+     - Contents
+   * - AXI masters
+     - Issue PCIe-style producer-consumer traffic: a run of data lines, then a
+       flag write, per stream. Random IDs, streams, relaxed and no-snoop bits,
+       burst types, narrow and unaligned transfers, sparse strobes, W lagging
+       AW by 0 to 64 cycles, and random BREADY and RREADY backpressure.
+   * - Home and memory model
+     - One model per slice with random per-slice latency, out-of-order
+       completions, retries, line blocking until the acknowledge, and error
+       and poison injection. It checks and keeps every obligation of the home,
+       returns credits as the interface document states, and can send a
+       credit grant ahead of its retry.
+   * - CPU observer
+     - Polls flag lines at the home and checks that the data lines written
+       before each flag are visible when the flag is.
+   * - Reference model
+     - Predicts every AXI response, the set of allowed commit orders per
+       stream, the opcode, mask and poison of every fabric message, and the
+       register values, including the windows the interface document allows.
+   * - Scoreboards
+     - One per invariant, listed below.
+   * - Bound checkers
+     - Concurrent assertions on the AXI, fabric and APB handshakes and on the
+       internal invariants of each unit, in checker modules bound to the RTL.
+   * - Error injection
+     - Single and double bit flips written into the RAM wrapper's storage
+       through a hierarchical path, for both buffers.
+
+The three invariants each have a scoreboard:
+
+* Within each stream, the order of commit acknowledges at the homes equals an
+  order the reference model allows.
+* No acknowledge with commit for a younger write of a stream is at the port in
+  cycle F+3 or later after a failure presented in cycle F.
+* Every accepted AW gets exactly one B and every accepted AR exactly ARLEN+1 R
+  beats, and nothing is answered that was not accepted.
+
+Every run starts from random initial state (``--x-initial unique
+--x-assign unique`` at build time and ``+verilator+rand+reset+2`` at run time)
+and uses a fixed seed from ``dv/tests.list``. A run passes when it prints
+``TEST PASSED`` and no error, and it reports measured figures on ``RESULT``
+lines.
+
+Home model settings
+-------------------
+
+The throughput figures assume these home settings, and the throughput tests
+use them as given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 48 52
+
+   * - Setting
+     - Value
+   * - Write completion latency after the request reaches the home
+     - uniform over 30 to 60 cycles
+   * - Read data latency
+     - uniform over 60 to 100 cycles
+   * - Refusal (retry) latency
+     - within 4 cycles of the request
+   * - Credit grant after its retry
+     - uniform over 8 to 24 cycles
+   * - Initial credits per TX lane and channel
+     - 32
+
+Configurations
+==============
+
+Every configuration runs the top-level tests. The configurations are named in
+``dv/configs.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 16 16 14 12 16
+
+   * - Name
+     - ``DATA_WIDTH``
+     - ``NUM_WR_TRACKERS``
+     - ``NUM_RD_TRACKERS``
+     - ``NUM_STREAMS``
+     - ``NUM_SLICES``
+     - Purpose
+   * - default
+     - 512
+     - 64
+     - 96
+     - 32
+     - 8
+     - Targets
+   * - small
+     - 256
+     - 8
+     - 8
+     - 1
+     - 2
+     - Full queues, lower limits
+   * - large
+     - 512
+     - 128
+     - 128
+     - 32
+     - 8
+     - Upper limits, 8-bit tags
+   * - mixed
+     - 256
+     - 32
+     - 48
+     - 4
+     - 4
+     - Two rows per line, uneven counts
+
+Cover points
+============
+
+Each of these must be hit in the regression. They are written as cover
+properties in the bound checkers.
+
+* A write allocates in the cycle an older write of its stream retires.
+* A strict read snapshots its fence in the cycle a write it would wait on
+  completes or retires.
+* The fence queue is full and a strict read waits in the FIFO.
+* Strict writes of one stream commit in consecutive cycles.
+* Commit and abort picks alternate.
+* A credit grant arrives before its retry, and a retry before its grant.
+* A retry finds an unmatched credit grant and is resent at once.
+* A request of an aborted write is resent.
+* A timeout fires in the cycle its completion or last flit arrives.
+* A write times out before its grant, and a read times out with a flit
+  already in.
+* An abort broadcast marks an op in the cycle it is split.
+* A dropped write waits for its W data, and one waits for its predecessor.
+* A three-deep same-line chain spans three streams and the middle one is
+  contained.
+* An AW and an AR on one line are accepted in one cycle.
+* A relaxed younger write holds an OK completion when an older write fails.
+* A failure arrives after every younger write of the stream has completed.
+* A second failure arrives in a CONTAINED stream.
+* A stream is re-enabled with reads in flight, and with a marked burst still
+  being split.
+* A partial write has a double-bit error in an enabled chunk, and one in a
+  chunk with no strobed byte.
+* A WRAP burst wraps inside one line, at both widths.
+* A FIXED burst, and an INCR burst crossing 4 KB.
+* R beats of different IDs interleave under RREADY backpressure.
+* Early and late bursts of one ID alternate.
+* The log overflows, and a log pop meets a new record.
+* Every TX credit counter reaches zero with work waiting.
+* Reset arrives with lines blocked and credits reserved at the home.
+
+Requirements and tests
+======================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - Requirement
+     - Check
+     - Test
+   * - Writes in a stream commit in arrival order, relaxed writes skip
+     - Commit order scoreboard against the model's allowed orders
+     - not yet written
+   * - Strict writes wait for older relaxed writes
+     - Commit order scoreboard with mixed relaxed bits in one stream
+     - not yet written
+   * - A strict read waits for earlier writes of its stream
+     - Model checks no read request before the fence clears
+     - not yet written
+   * - Two operations on one line are never in flight at once
+     - Home model assertion per line
+     - not yet written
+   * - Per-ID order of B and R
+     - Reference model response queues per ID
+     - not yet written
+   * - Early and late B per stream
+     - Reference model B timing and BRESP, mode changed under traffic
+     - not yet written
+   * - Every accepted transaction gets exactly one response
+     - Response scoreboard
+     - not yet written
+   * - Narrow, unaligned, WRAP and FIXED bursts
+     - Model line split, masks and R lane data
+     - not yet written
+   * - Device poison forwarded
+     - Model flit poison and ``EVT_DEV_POISON`` count
+     - not yet written
+   * - Fabric poison and data errors returned with SLVERR
+     - Model RRESP and RUSER per row
+     - not yet written
+   * - Buffer SECDED, single and double bit errors
+     - Injected flips, model responses and counters
+     - not yet written
+   * - A failure aborts every younger uncommitted write
+     - Failure scoreboard, F+2 rule
+     - not yet written
+   * - Contained stream answers SLVERR without the fabric
+     - Model responses, no fabric message for the stream
+     - not yet written
+   * - Error logged and interrupt within 16 cycles
+     - Log records against the model, ``irq`` by F+16
+     - not yet written
+   * - Drain and re-enable without reset
+     - Register sequence under traffic
+     - not yet written
+   * - Timeouts
+     - Model window, late messages, abort acknowledge
+     - not yet written
+   * - Unexpected fabric messages
+     - Injected messages, ``ERR_PROTOCOL`` records
+     - not yet written
+   * - Register map, reset values and PSLVERR
+     - Register walk against the map
+     - not yet written
+   * - Retried write older than successors holding completions
+     - Directed case, commit order scoreboard
+     - not yet written
+   * - Failure after every successor has completed
+     - Directed case, failure scoreboard
+     - not yet written
+   * - Timeout in the cycle its late completion arrives
+     - Directed case, both outcomes
+     - not yet written
+   * - Partial write with a double-bit buffer error
+     - Directed case, flit poison and abort
+     - not yet written
+   * - Re-enable while reads are in flight
+     - Directed case, decided outcomes kept
+     - not yet written
+   * - Strict writes, one stream, 0.9 lines per cycle
+     - Throughput test, default configuration, ``RESULT`` with tracker lifetime
+     - not yet written
+   * - The same with 10% retries, 0.75 lines per cycle
+     - Throughput test with retries
+     - not yet written
+   * - Reads over 16 IDs, 0.9 lines per cycle
+     - Throughput test, reads
+     - not yet written
+   * - Strict reads and writes in one stream, 0.66 lines per cycle each way
+     - Mixed throughput test
+     - not yet written
+   * - Failing completion to interrupt within 16 cycles
+     - Latency measured per failure
+     - not yet written
+   * - Reset alone, in mid-traffic, and access in cycle 1 after reset
+     - Reset tests with AW, AR and APB in cycle 1, then traffic to the same
+       lines
+     - not yet written
+   * - Every row of the design review
+     - See *Design review*
+     - not yet written
+
+Make targets
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Target
+     - Runs
+     - Contents
+   * - ``lint``
+     - CI
+     - Verilator ``-Wall`` and slang on every configuration, each waiver
+       with its reason
+   * - ``test``
+     - CI
+     - Unit and top-level tests from ``dv/tests.list``
+   * - ``elab``
+     - CI
+     - Yosys reads the design through slang and finds no latch, loop,
+       undriven or multiply driven net
+   * - ``model``
+     - outside CI
+     - The rumur protocol models, see *Protocol models*
+   * - ``synth``
+     - outside CI
+     - Synthesis and timing of the default configuration
+   * - ``coverage``
+     - CI, once every unit runs at the top
+     - 90% of RTL lines and branches and every cover point above
+   * - ``formal``
+     - CI, once every unit runs at the top
+     - SymbiYosys proofs at small sizes of ordering, single ownership of a
+       line, nothing lost or duplicated and bounded progress
+   * - ``mutants``
+     - CI, once each unit's tests pass
+     - Thirty one-line RTL faults from a committed table, each run against
+       the test meant to catch it
+
+Status
+======
+
+No test has been written yet, so nothing above has been run. The table gives
+the plan.

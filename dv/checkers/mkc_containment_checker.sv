@@ -1,0 +1,108 @@
+// Checker for the containment unit.
+module mkc_containment_checker
+  import mkc_pkg::*;
+#(
+  parameter int unsigned NUM_WR_TRACKERS = 64,
+  parameter int unsigned NUM_RD_TRACKERS = 96,
+  parameter int unsigned NUM_STREAMS     = 32
+) (
+  input logic                       clk,
+  input logic                       rst_n,
+  input mkc_fail_t                  wt_cu_fail [FAIL_PORTS],
+  input logic [NUM_STREAMS-1:0]     cu_oe_hold,
+  input mkc_abort_t                 cu_all_abort,
+  input mkc_idx_event_t             cu_wt_timeout,
+  input mkc_idx_event_t             cu_rt_timeout,
+  input logic [NUM_WR_TRACKERS-1:0] wt_cu_wait_vec,
+  input logic [NUM_RD_TRACKERS-1:0] rt_cu_wait_vec,
+  input logic [NUM_WR_TRACKERS-1:0] abort_pending_q,
+  input logic [15:0]                rg_cu_int_mask,
+  input logic                       irq
+);
+
+  localparam int unsigned WR_PTR_W = $clog2(NUM_WR_TRACKERS);
+  localparam int unsigned RD_PTR_W = $clog2(NUM_RD_TRACKERS);
+  localparam int unsigned STREAM_IDX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
+  localparam int unsigned IRQ_BUDGET = 16;
+
+  for (genvar p = 0; p < FAIL_PORTS; p++) begin : g_port
+    logic                    fail_valid;
+    logic [WR_PTR_W-1:0]     fail_tag;
+    logic [STREAM_IDX_W-1:0] fail_stream;
+    logic                    fail_unmasked;
+
+    assign fail_valid    = wt_cu_fail[p].valid;
+    assign fail_tag      = wt_cu_fail[p].tag[WR_PTR_W-1:0];
+    assign fail_stream   = wt_cu_fail[p].stream[STREAM_IDX_W-1:0];
+    assign fail_unmasked = ~rg_cu_int_mask[4'(wt_cu_fail[p].kind)];
+
+    // hold in the very cycle of the failure
+    property p_hold_now;
+      @(posedge clk) disable iff (!rst_n)
+        fail_valid |-> cu_oe_hold[fail_stream];
+    endproperty
+    assert property (p_hold_now) else $error("failure without a same-cycle hold");
+
+    // every failure is queued for a broadcast
+    property p_queued;
+      @(posedge clk) disable iff (!rst_n)
+        fail_valid |=> abort_pending_q[$past(fail_tag)];
+    endproperty
+    assert property (p_queued) else $error("failure not queued for its abort broadcast");
+
+    // the interrupt follows an unmasked failure within the budget
+    property p_irq_budget;
+      @(posedge clk) disable iff (!rst_n)
+        fail_valid && fail_unmasked |-> ##[1:IRQ_BUDGET] irq;
+    endproperty
+    assert property (p_irq_budget) else $error("interrupt later than its budget");
+  end
+
+  // a queued failure keeps its stream held until it has been broadcast
+  for (genvar t = 0; t < NUM_WR_TRACKERS; t++) begin : g_tag
+    property p_pending_until_broadcast;
+      @(posedge clk) disable iff (!rst_n)
+        abort_pending_q[t] && !(cu_all_abort.valid && cu_all_abort.tag[WR_PTR_W-1:0] == WR_PTR_W'(t))
+        |=> abort_pending_q[t];
+    endproperty
+    assert property (p_pending_until_broadcast) else $error("failure dropped before its broadcast");
+  end
+
+  property p_broadcast_held;
+    @(posedge clk) disable iff (!rst_n)
+      cu_all_abort.valid |-> cu_oe_hold[cu_all_abort.stream[STREAM_IDX_W-1:0]];
+  endproperty
+  assert property (p_broadcast_held) else $error("broadcast cycle without a hold on its stream");
+
+  property p_write_timeout_waiting;
+    @(posedge clk) disable iff (!rst_n)
+      cu_wt_timeout.valid |-> wt_cu_wait_vec[cu_wt_timeout.tag[WR_PTR_W-1:0]];
+  endproperty
+  assert property (p_write_timeout_waiting) else $error("write timeout for a tag that is not waiting");
+
+  property p_read_timeout_waiting;
+    @(posedge clk) disable iff (!rst_n)
+      cu_rt_timeout.valid |-> rt_cu_wait_vec[cu_rt_timeout.tag[RD_PTR_W-1:0]];
+  endproperty
+  assert property (p_read_timeout_waiting) else $error("read timeout for a tag that is not waiting");
+
+endmodule
+
+bind mkc_containment mkc_containment_checker #(
+  .NUM_WR_TRACKERS (NUM_WR_TRACKERS),
+  .NUM_RD_TRACKERS (NUM_RD_TRACKERS),
+  .NUM_STREAMS     (NUM_STREAMS)
+) u_checker (
+  .clk             (clk),
+  .rst_n           (rst_n),
+  .wt_cu_fail      (wt_cu_fail),
+  .cu_oe_hold      (cu_oe_hold),
+  .cu_all_abort    (cu_all_abort),
+  .cu_wt_timeout   (cu_wt_timeout),
+  .cu_rt_timeout   (cu_rt_timeout),
+  .wt_cu_wait_vec  (wt_cu_wait_vec),
+  .rt_cu_wait_vec  (rt_cu_wait_vec),
+  .abort_pending_q (abort_pending_q),
+  .rg_cu_int_mask  (rg_cu_int_mask),
+  .irq             (irq)
+);
