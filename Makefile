@@ -37,14 +37,16 @@ test:
 # Yosys reads the whole design through slang; check fails on loops, undriven or
 # multiply driven nets, and no latch cell may remain after proc.
 ELAB_CHECK := hierarchy -check -top $(TOP); proc; opt_clean; check -assert; \
-	select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
+	select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
+# Per-tracker loops at 128 entries unroll past the reader's default limit of 4000.
+ELAB_READ  := --unroll-limit 100000
 
 elab:
 	@mkdir -p $(BUILD)/elab
 	@status=0; for config in $(CONFIGS); do \
 	  params="$$(awk -v c=$$config '$$1 == c { $$1 = ""; print }' dv/configs.list)"; \
 	  if TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$$config.log \
-	      -p "read_slang --top $(TOP) $$params -f $(RTL_F); $(ELAB_CHECK)" > /dev/null 2>&1; then \
+	      -p "read_slang $(ELAB_READ) --top $(TOP) $$params -f $(RTL_F); $(ELAB_CHECK)" > /dev/null 2>&1; then \
 	    echo "PASS elab_$$config"; \
 	  else \
 	    echo "FAIL elab_$$config"; grep -iE '(warning|error|assert)' $(BUILD)/elab/$$config.log | head -20; status=1; \

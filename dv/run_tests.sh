@@ -37,11 +37,13 @@ build_one() {
   local dir=$build/$bench.$config
   local bench_dir=dv/unit/$bench
   [[ -d $root/$bench_dir ]] || bench_dir=dv/$bench
+  local top
+  top=$(grep -ho '^module tb_[A-Za-z0-9_]*' "$root/$bench_dir"/*.sv | head -1 | cut -d' ' -f2)
   mkdir -p "$dir"
   if ! (cd "$root" && verilator --binary --timing --assert -j 2 \
       -Wno-fatal -Wno-lint -Wno-style \
       --x-initial unique --x-assign unique \
-      -Mdir "$dir/obj" -o "../sim" --top-module "tb_$bench" \
+      -Mdir "$dir/obj" -o "../sim" --top-module "$top" \
       $params -f "$bench_dir/files.f") > "$dir/build.log" 2>&1; then
     echo "BUILD FAILED $bench.$config (see $dir/build.log)"
     tail -20 "$dir/build.log"

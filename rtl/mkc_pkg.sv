@@ -138,6 +138,35 @@ package mkc_pkg;
     return fold & mkc_slice_t'(num_slices - 1);
   endfunction
 
+  // SECDED CODE
+  // Data bit j of a 64-bit chunk sits at the j-th Hamming position that is not a power of
+  // two; check bit k covers every data bit whose position has bit k set.
+  typedef logic [6:0] mkc_secded_position_t;
+
+  function automatic mkc_secded_position_t mkc_secded_position(int unsigned bit_index);
+    int unsigned skipped;
+    skipped = 0;
+    for (int unsigned k = 0; k < 7; k++) begin
+      if ((1 << k) <= bit_index + 1 + skipped) begin
+        skipped++;
+      end
+    end
+    return mkc_secded_position_t'(bit_index + 1 + skipped);
+  endfunction
+
+  function automatic logic [6:0][63:0] mkc_secded_masks();
+    logic [6:0][63:0] masks;
+    masks = '0;
+    for (int unsigned j = 0; j < 64; j++) begin
+      for (int unsigned k = 0; k < 7; k++) begin
+        masks[k][j] = mkc_secded_position(j)[k];
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam logic [6:0][63:0] SECDED_MASKS = mkc_secded_masks();
+
   // STREAM STATE
   typedef enum logic [1:0] {
     STREAM_NORMAL    = 2'd0,

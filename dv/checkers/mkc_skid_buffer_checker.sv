@@ -22,12 +22,13 @@ module mkc_skid_buffer_checker #(
   endproperty
   assert property (p_ready_after_free) else $error("skid buffer not ready after draining");
 
-  // No transfer is taken while the logic behind the buffer is in reset.
-  always_comb begin
-    if (!rst_n) begin
-      assert (!in_ready) else $error("skid buffer ready during reset");
-    end
-  end
+  // No transfer is taken while the logic behind the buffer is in reset. Sampled on the
+  // falling edge because flops without a reset edge hold random values until the first
+  // rising edge in simulation.
+  property p_not_ready_in_reset;
+    @(negedge clk) !rst_n |-> !in_ready;
+  endproperty
+  assert property (p_not_ready_in_reset) else $error("skid buffer ready during reset");
 
 endmodule
 

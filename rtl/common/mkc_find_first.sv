@@ -9,9 +9,22 @@ module mkc_find_first #(
   output logic [IDX_W-1:0] index_o
 );
 
-  assign valid_o  = |req_i;
-  assign onehot_o = req_i & (~req_i + 1'b1);
+  // PREFIX OR
+  // Doubling shifts keep the depth at log2(N) levels; a borrow chain would ripple at 128.
+  logic [N-1:0] below;
 
+  always_comb begin
+    below = req_i;
+    for (int unsigned shift = 1; shift < N; shift *= 2) begin
+      below = below | (below << shift);
+    end
+    below = below << 1;
+  end
+
+  assign valid_o  = |req_i;
+  assign onehot_o = req_i & ~below;
+
+  // INDEX
   always_comb begin
     index_o = '0;
     for (int unsigned i = 0; i < N; i++) begin

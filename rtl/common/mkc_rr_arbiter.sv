@@ -42,12 +42,22 @@ module mkc_rr_arbiter #(
   assign index_o = masked_valid ? masked_index : plain_index;
 
   // POINTER
-  // Everything strictly above the winner stays eligible first next time.
+  // Everything strictly above the winner stays eligible first next time; the prefix
+  // OR keeps this at log2(N) levels.
+  logic [N-1:0] above_winner;
+
+  always_comb begin
+    above_winner = grant_o << 1;
+    for (int unsigned shift = 1; shift < N; shift *= 2) begin
+      above_winner = above_winner | (above_winner << shift);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mask_q <= '1;
     end else if (take_i & valid_o) begin
-      mask_q <= ~((grant_o << 1) - 1'b1);
+      mask_q <= above_winner;
     end
   end
 

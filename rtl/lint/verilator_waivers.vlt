@@ -1,3 +1,6 @@
 `verilator_config
 // Unused one-hot or index outputs of the common pick and arbiter pieces are left open on purpose.
 lint_off -rule PINCONNECTEMPTY
+// The configuration limits in the package size testbench and checker tables, not RTL.
+lint_off -rule UNUSEDPARAM -file "*rtl/mkc_pkg.sv" -match "*MAX_TRACKERS*"
+lint_off -rule UNUSEDPARAM -file "*rtl/mkc_pkg.sv" -match "*MAX_SLICES*"

@@ -85,6 +85,10 @@ module mkc_tb_ram_shape #(
           errors++;
         end
         reads++;
+      end else if (reads != 0 && rd_data !== expected) begin
+        // the read port holds its last word while no read is issued
+        $display("ERROR %0dx%0d read data changed without a read", DEPTH, WIDTH);
+        errors++;
       end
       wr_en   = ($urandom_range(1) == 1);
       wr_addr = ADDR_W'($urandom_range(DEPTH - 1));
@@ -92,7 +96,7 @@ module mkc_tb_ram_shape #(
       rd_addr = ADDR_W'($urandom_range(DEPTH - 1));
       rd_en   = written[rd_addr] && ($urandom_range(3) != 0) && !(wr_en && wr_addr == rd_addr);
       pending = rd_en;
-      expected = model[rd_addr];
+      if (rd_en) expected = model[rd_addr];
       @(posedge clk);
       if (wr_en) begin
         model[wr_addr]   = wr_data;

@@ -1,3 +1,4 @@
+rtl/mkc_pkg.sv
 rtl/common/mkc_secded_enc.sv
 rtl/common/mkc_secded_dec.sv
 dv/checkers/mkc_secded_dec_checker.sv

@@ -1,0 +1,311 @@
+// Assertions on the credits, retries and answers of the fabric port.
+module mkc_fabric_port_checker
+  import mkc_pkg::*;
+#(
+  parameter int unsigned DATA_WIDTH      = 512,
+  parameter int unsigned NUM_WR_TRACKERS = 64,
+  parameter int unsigned NUM_RD_TRACKERS = 96,
+  parameter int unsigned NUM_SLICES      = 8
+) (
+  input logic                       clk,
+  input logic                       rst_n,
+  input logic                       fab_txreq_rd_valid,
+  input mkc_fab_req_t               fab_txreq_rd,
+  input logic                       fab_txreq_rd_credit,
+  input logic                       fab_txreq_wr_valid,
+  input mkc_fab_req_t               fab_txreq_wr,
+  input logic                       fab_txreq_wr_credit,
+  input logic                       fab_txrsp_valid,
+  input logic                       fab_txrsp_credit,
+  input logic                       fab_txdat_valid,
+  input mkc_fab_wdat_t              fab_txdat,
+  input logic                       fab_txdat_credit,
+  input logic                       fab_rxreq_valid,
+  input logic                       fab_rxreq_credit,
+  input logic                       fab_rxrsp_valid,
+  input logic                       fab_rxrsp_credit,
+  input logic                       fab_rxdat_valid,
+  input logic                       fab_rxdat_credit,
+  input logic [NUM_WR_TRACKERS-1:0] wt_fp_req_vec,
+  input logic [NUM_RD_TRACKERS-1:0] rt_fp_req_vec,
+  input mkc_tag_event_t             fp_all_wr_req_sent,
+  input mkc_tag_event_t             fp_all_rd_req_sent,
+  input logic [NUM_WR_TRACKERS-1:0] wt_fp_data_vec,
+  input logic                       fp_fe_wbuf_rd_valid,
+  input mkc_idx_t                   fp_fe_wbuf_rd_tag,
+  input logic                       fe_fp_wbuf_valid_q,
+  input mkc_data_sent_t             fp_wt_data_sent,
+  input mkc_ack_t                   oe_all_ack_q,
+  input logic                       fp_oe_ack_credit_ok,
+  input mkc_rx_req_t                fp_all_rx_req,
+  input mkc_rx_rsp_t                fp_all_rx_rsp
+);
+
+  localparam int unsigned NUM_TAGS    = NUM_WR_TRACKERS + NUM_RD_TRACKERS;
+  localparam int          CREDIT_MAX  = (1 << CREDIT_W) - 1;
+  localparam int          TX_CHANNELS = 4;  // write lane, read lane, response, data
+  localparam int          RX_CHANNELS = 3;  // request, response, data
+
+  int                  tx_credits [TX_CHANNELS];  // credits given by the home, not yet spent
+  logic                tx_credit_in [TX_CHANNELS];
+  logic                tx_spend [TX_CHANNELS];
+  int                  rx_owed [RX_CHANNELS];     // initial handout plus consumed, minus returned
+  int                  rx_home [RX_CHANNELS];     // credits the home holds
+  logic                rx_arrive [RX_CHANNELS];
+  logic                rx_return [RX_CHANNELS];
+  int                  rx_due [RX_CHANNELS];      // credits that must be on the wire now
+  logic                rx_arrive_q [RX_CHANNELS];
+  logic                active_q;                  // cycle 1 after reset and later
+  int                  reserved [NUM_SLICES];     // credit grants not yet used by a resend
+  logic [NUM_TAGS-1:0] retry_open;                // retried, resend still due
+
+  // CREDIT MODELS
+  always_comb begin
+    tx_credit_in[0] = fab_txreq_wr_credit;
+    tx_credit_in[1] = fab_txreq_rd_credit;
+    tx_credit_in[2] = fab_txrsp_credit;
+    tx_credit_in[3] = fab_txdat_credit;
+    tx_spend[0]     = fab_txreq_wr_valid & ~fab_txreq_wr.reserved;
+    tx_spend[1]     = fab_txreq_rd_valid & ~fab_txreq_rd.reserved;
+    tx_spend[2]     = fab_txrsp_valid;
+    tx_spend[3]     = fab_txdat_valid;
+    rx_arrive[0]    = fab_rxreq_valid;
+    rx_arrive[1]    = fab_rxrsp_valid;
+    rx_arrive[2]    = fab_rxdat_valid;
+    rx_return[0]    = fab_rxreq_credit;
+    rx_return[1]    = fab_rxrsp_credit;
+    rx_return[2]    = fab_rxdat_credit;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      for (int k = 0; k < TX_CHANNELS; k++) begin
+        tx_credits[k] <= 0;
+      end
+      for (int k = 0; k < RX_CHANNELS; k++) begin
+        rx_owed[k]     <= RX_CREDITS;
+        rx_home[k]     <= 0;
+        rx_due[k]      <= RX_CREDITS;
+        rx_arrive_q[k] <= 1'b0;
+      end
+    end else begin
+      active_q <= 1'b1;
+      for (int k = 0; k < TX_CHANNELS; k++) begin
+        tx_credits[k] <= tx_credits[k] + int'(tx_credit_in[k] && active_q) - int'(tx_spend[k]);
+      end
+      for (int k = 0; k < RX_CHANNELS; k++) begin
+        rx_owed[k]     <= rx_owed[k] + int'(rx_arrive[k]) - int'(rx_return[k]);
+        rx_home[k]     <= rx_home[k] - int'(rx_arrive[k]) + int'(rx_return[k]);
+        rx_due[k]      <= rx_due[k] + int'(rx_arrive_q[k]) - int'(rx_return[k]);
+        rx_arrive_q[k] <= rx_arrive[k];
+      end
+    end
+  end
+
+  // RESERVED CREDITS AND RETRIES
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        reserved[s] <= 0;
+      end
+    end else begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        reserved[s] <= reserved[s]
+            + int'(fp_all_rx_req.valid && (fp_all_rx_req.kind == FAB_CREDIT_GRANT) &&
+                   (fp_all_rx_req.slice == SLICE_W'(s)))
+            - int'(fab_txreq_wr_valid && fab_txreq_wr.reserved && (fab_txreq_wr.slice == SLICE_W'(s)))
+            - int'(fab_txreq_rd_valid && fab_txreq_rd.reserved && (fab_txreq_rd.slice == SLICE_W'(s)));
+      end
+    end
+  end
+
+  function automatic int fabric_tag(logic is_read, mkc_idx_t index);
+    return is_read ? int'(NUM_WR_TRACKERS) + int'(index) : int'(index);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_open <= '0;
+    end else begin
+      if (fp_all_rx_rsp.valid && (fp_all_rx_rsp.kind == FAB_RETRY)) begin
+        retry_open[fabric_tag(fp_all_rx_rsp.is_read, fp_all_rx_rsp.tag)] <= 1'b1;
+      end
+      if (fp_all_wr_req_sent.valid && fp_all_wr_req_sent.resend) begin
+        retry_open[fabric_tag(1'b0, fp_all_wr_req_sent.tag)] <= 1'b0;
+      end
+      if (fp_all_rd_req_sent.valid && fp_all_rd_req_sent.resend) begin
+        retry_open[fabric_tag(1'b1, fp_all_rd_req_sent.tag)] <= 1'b0;
+      end
+    end
+  end
+
+  // TX CREDITS
+  for (genvar k = 0; k < TX_CHANNELS; k++) begin : g_tx
+    property send_has_credit;
+      @(posedge clk) disable iff (!rst_n)
+        tx_spend[k] |-> (tx_credits[k] > 0);
+    endproperty
+    assert_send_has_credit: assert property (send_has_credit);
+
+    property counter_holds_credits;
+      @(posedge clk) disable iff (!rst_n)
+        tx_credits[k] <= CREDIT_MAX;
+    endproperty
+    assume_counter_holds_credits: assume property (counter_holds_credits);
+  end
+
+  property ack_pick_has_credit;
+    @(posedge clk) disable iff (!rst_n)
+      oe_all_ack_q.valid |-> $past(fp_oe_ack_credit_ok);
+  endproperty
+  assume_ack_pick_has_credit: assume property (ack_pick_has_credit);
+
+  // RX CREDITS
+  for (genvar k = 0; k < RX_CHANNELS; k++) begin : g_rx
+    property credit_returned_when_owed;
+      @(posedge clk) disable iff (!rst_n)
+        rx_return[k] |-> (rx_owed[k] > 0);
+    endproperty
+    assert_credit_returned_when_owed: assert property (credit_returned_when_owed);
+
+    // A message at the port in cycle n is owed back from cycle n+2.
+    property credit_returned_in_time;
+      @(posedge clk) disable iff (!active_q)
+        (rx_due[k] > 0) |-> rx_return[k];
+    endproperty
+    assert_credit_returned_in_time: assert property (credit_returned_in_time);
+
+    property home_sends_with_credit;
+      @(posedge clk) disable iff (!rst_n)
+        rx_arrive[k] |-> (rx_home[k] > 0);
+    endproperty
+    assume_home_sends_with_credit: assume property (home_sends_with_credit);
+  end
+
+  // RESENDS
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice
+    property resend_has_reserved_credit;
+      @(posedge clk) disable iff (!rst_n)
+        (fab_txreq_wr_valid && fab_txreq_wr.reserved && (fab_txreq_wr.slice == SLICE_W'(s))) ||
+        (fab_txreq_rd_valid && fab_txreq_rd.reserved && (fab_txreq_rd.slice == SLICE_W'(s)))
+        |-> (reserved[s] > int'(fab_txreq_wr_valid && fab_txreq_wr.reserved &&
+                                 fab_txreq_rd_valid && fab_txreq_rd.reserved &&
+                                 (fab_txreq_wr.slice == fab_txreq_rd.slice)));
+    endproperty
+    assert_resend_has_reserved_credit: assert property (resend_has_reserved_credit);
+  end
+
+  property wr_resend_was_retried;
+    @(posedge clk) disable iff (!rst_n)
+      fp_all_wr_req_sent.valid |->
+        (retry_open[fabric_tag(1'b0, fp_all_wr_req_sent.tag)] == fp_all_wr_req_sent.resend);
+  endproperty
+  assert_wr_resend_was_retried: assert property (wr_resend_was_retried);
+
+  property rd_resend_was_retried;
+    @(posedge clk) disable iff (!rst_n)
+      fp_all_rd_req_sent.valid |->
+        (retry_open[fabric_tag(1'b1, fp_all_rd_req_sent.tag)] == fp_all_rd_req_sent.resend);
+  endproperty
+  assert_rd_resend_was_retried: assert property (rd_resend_was_retried);
+
+  property retry_once_per_send;
+    @(posedge clk) disable iff (!rst_n)
+      fp_all_rx_rsp.valid && (fp_all_rx_rsp.kind == FAB_RETRY) |->
+        !retry_open[fabric_tag(fp_all_rx_rsp.is_read, fp_all_rx_rsp.tag)];
+  endproperty
+  assert_retry_once_per_send: assert property (retry_once_per_send);
+
+  // REQUEST PICKS
+  property wr_pick_in_range;
+    @(posedge clk) disable iff (!rst_n)
+      fp_all_wr_req_sent.valid |-> (int'(fp_all_wr_req_sent.tag) < NUM_WR_TRACKERS);
+  endproperty
+  assert_wr_pick_in_range: assert property (wr_pick_in_range);
+
+  property rd_pick_in_range;
+    @(posedge clk) disable iff (!rst_n)
+      fp_all_rd_req_sent.valid |-> (int'(fp_all_rd_req_sent.tag) < NUM_RD_TRACKERS);
+  endproperty
+  assert_rd_pick_in_range: assert property (rd_pick_in_range);
+
+  property wr_new_pick_requested;
+    @(posedge clk) disable iff (!rst_n)
+      fp_all_wr_req_sent.valid && !fp_all_wr_req_sent.resend |->
+        wt_fp_req_vec[fp_all_wr_req_sent.tag];
+  endproperty
+  assert_wr_new_pick_requested: assert property (wr_new_pick_requested);
+
+  property rd_new_pick_requested;
+    @(posedge clk) disable iff (!rst_n)
+      fp_all_rd_req_sent.valid && !fp_all_rd_req_sent.resend |->
+        rt_fp_req_vec[fp_all_rd_req_sent.tag];
+  endproperty
+  assert_rd_new_pick_requested: assert property (rd_new_pick_requested);
+
+  // The trackers drop a request bit in the cycle after its pick.
+  property wr_request_dropped;
+    @(posedge clk) disable iff (!rst_n)
+      fp_all_wr_req_sent.valid |=> !wt_fp_req_vec[$past(fp_all_wr_req_sent.tag)];
+  endproperty
+  assume_wr_request_dropped: assume property (wr_request_dropped);
+
+  property rd_request_dropped;
+    @(posedge clk) disable iff (!rst_n)
+      fp_all_rd_req_sent.valid |=> !rt_fp_req_vec[$past(fp_all_rd_req_sent.tag)];
+  endproperty
+  assume_rd_request_dropped: assume property (rd_request_dropped);
+
+  // WRITE DATA
+  property buffer_read_granted;
+    @(posedge clk) disable iff (!rst_n)
+      fp_fe_wbuf_rd_valid |-> wt_fp_data_vec[fp_fe_wbuf_rd_tag];
+  endproperty
+  assert_buffer_read_granted: assert property (buffer_read_granted);
+
+  property buffer_latency;
+    @(posedge clk) disable iff (!rst_n)
+      fp_fe_wbuf_rd_valid |-> ##WBUF_RD_LAT fe_fp_wbuf_valid_q;
+  endproperty
+  assume_buffer_latency: assume property (buffer_latency);
+
+  property buffer_return_requested;
+    @(posedge clk) disable iff (!rst_n)
+      fe_fp_wbuf_valid_q |-> $past(fp_fe_wbuf_rd_valid, WBUF_RD_LAT);
+  endproperty
+  assume_buffer_return_requested: assume property (buffer_return_requested);
+
+  property line_flits_back_to_back;
+    @(posedge clk) disable iff (!rst_n)
+      fab_txdat_valid && !fab_txdat.last |=>
+        fab_txdat_valid && (fab_txdat.tag == $past(fab_txdat.tag)) &&
+        (fab_txdat.beat == ~$past(fab_txdat.beat));
+  endproperty
+  assert_line_flits_back_to_back: assert property (line_flits_back_to_back);
+
+  property data_sent_with_last_flit;
+    @(posedge clk) disable iff (!rst_n)
+      fp_wt_data_sent.valid == (fab_txdat_valid && fab_txdat.last);
+  endproperty
+  assert_data_sent_with_last_flit: assert property (data_sent_with_last_flit);
+
+  // RESET
+  property quiet_in_reset;
+    @(posedge clk)
+      !rst_n |-> !fab_txreq_wr_valid && !fab_txreq_rd_valid && !fab_txrsp_valid &&
+                 !fab_txdat_valid && !fab_rxreq_credit && !fab_rxrsp_credit &&
+                 !fab_rxdat_credit && !fp_all_wr_req_sent.valid && !fp_all_rd_req_sent.valid &&
+                 !fp_fe_wbuf_rd_valid && !fp_wt_data_sent.valid && !fp_all_rx_req.valid &&
+                 !fp_all_rx_rsp.valid && !fp_oe_ack_credit_ok;
+  endproperty
+  assert_quiet_in_reset: assert property (quiet_in_reset);
+
+endmodule
+
+bind mkc_fabric_port mkc_fabric_port_checker #(
+  .DATA_WIDTH      (DATA_WIDTH),
+  .NUM_WR_TRACKERS (NUM_WR_TRACKERS),
+  .NUM_RD_TRACKERS (NUM_RD_TRACKERS),
+  .NUM_SLICES      (NUM_SLICES)
+) u_fabric_port_checker (.*);

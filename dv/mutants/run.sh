@@ -1,0 +1,202 @@
+#!/usr/bin/env bash
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+table=$root/dv/mutants/table.tsv
+waivers=$root/dv/mutants/waivers.tsv
+build=${BUILD:-$root/build}/mutants
+units=""
+ids=""
+jobs=$(( $(nproc) / 2 ))
+(( jobs > 0 )) || jobs=1
+
+while [[ $# -gt 0 ]]; do
+  case $1 in
+    --units) units=$2; shift 2 ;;
+    --ids) ids=$2; shift 2 ;;
+    --jobs) jobs=$2; shift 2 ;;
+    --table) table=$2; shift 2 ;;
+    --waivers) waivers=$2; shift 2 ;;
+    *) echo "usage: $0 [--units LIST] [--ids LIST] [--jobs N] [--table FILE] [--waivers FILE]" >&2; exit 2 ;;
+  esac
+done
+
+if [[ ! -f $table ]]; then
+  echo "FAIL mutants: no table $table"
+  exit 1
+fi
+mkdir -p "$build"
+
+# SELECTION
+selected=$(awk -F'\t' -v units=",$units," -v ids=",$ids," '
+  NR > 1 && $1 != "" {
+    if (units != ",," && index(units, "," $8 ",") == 0) next
+    if (ids != ",," && index(ids, "," $1 ",") == 0) next
+    print $1
+  }' "$table")
+if [[ -z $selected ]]; then
+  echo "FAIL mutants: no rows selected"
+  exit 1
+fi
+
+# WAIVERS
+# At most two survivors may be waived, each with a reason.
+declare -A waived=()
+if [[ -f $waivers ]]; then
+  while IFS=$'\t' read -r id reason; do
+    [[ -z $id || $id == id || $id == \#* ]] && continue
+    if [[ -z ${reason// /} ]]; then
+      echo "FAIL mutants: waiver $id has no reason"
+      exit 1
+    fi
+    waived[$id]=$reason
+  done < "$waivers"
+fi
+if (( ${#waived[@]} > 2 )); then
+  echo "FAIL mutants: ${#waived[@]} waivers, at most 2 allowed"
+  exit 1
+fi
+
+# BASELINE
+# Every named run must pass on the unmodified tree, or a kill would mean nothing.
+runs=$(awk -F'\t' 'NR == FNR { want[$1] = 1; next } FNR > 1 && ($1 in want) { print $9 }' \
+  <(echo "$selected") "$table" | tr ',' '\n' | sort -u)
+regex="^($(echo "$runs" | paste -sd '|'))\$"
+BUILD=$build/base TESTS=$regex "$root/dv/run_tests.sh" > "$build/base.log" 2>&1
+declare -A base_pass=()
+while read -r verdict run _; do
+  [[ $verdict == PASS ]] && base_pass[$run]=1
+done < "$build/base.log"
+base_failed=""
+for run in $runs; do
+  [[ -n ${base_pass[$run]:-} ]] || base_failed+=" $run"
+done
+
+# MUTANT
+# Applies one row to a fresh copy of rtl/, dv/ and the Makefile, runs its named
+# runs there and writes "id status detail" to the copy's verdict file.
+run_mutant() {
+  local id=$1 root=$2 table=$3 build=$4 base_failed=$5
+  local dir=$build/$id
+  local file line class operator old new unit tests status
+  IFS=$'\t' read -r _ file line class operator old new unit tests status \
+    < <(awk -F'\t' -v id="$id" 'FNR > 1 && $1 == id' "$table")
+
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -a "$root/rtl" "$root/dv" "$root/Makefile" "$dir/"
+  verdict() { printf '%s\t%s\t%s\n' "$id" "$1" "$2" > "$dir/verdict"; }
+
+  if [[ "$(sed -n "${line}p" "$dir/$file" 2> /dev/null)" != "$old" ]]; then
+    verdict "line gone" "$file:$line"
+    return
+  fi
+
+  local run
+  if [[ -z $tests ]]; then
+    verdict error "no test runs named"
+    return
+  fi
+  for run in ${tests//,/ }; do
+    if [[ " $base_failed " == *" $run "* ]]; then
+      verdict error "baseline run $run does not pass"
+      return
+    fi
+  done
+  MUTANT_NEW=$new awk -v n="$line" 'NR == n { print ENVIRON["MUTANT_NEW"]; next } { print }' \
+    "$dir/$file" > "$dir/mutated.sv"
+  mv "$dir/mutated.sv" "$dir/$file"
+  if [[ "$(sed -n "${line}p" "$dir/$file")" != "$new" ]]; then
+    verdict error "could not apply $file:$line"
+    return
+  fi
+
+  # Two runs at a time per copy, so the default of nproc/2 copies fills the machine.
+  JOBS=2 BUILD=$dir/build TESTS="^(${tests//,/|})\$" "$dir/dv/run_tests.sh" > "$dir/run.log" 2>&1
+  rm -rf "$dir"/build/test/*/obj
+
+  # A wall-clock time-out or a crash without a failure message is no kill.
+  local failed="" broken="" reason="" passed=0 named=0 rc log
+  for run in ${tests//,/ }; do
+    named=$((named + 1))
+    if grep -q "^PASS $run " "$dir/run.log"; then
+      passed=$((passed + 1))
+    elif grep -qE "^X?FAIL $run \(rc [0-9]+" "$dir/run.log"; then
+      rc=$(sed -nE "s/^X?FAIL $run \(rc ([0-9]+).*/\1/p" "$dir/run.log" | head -1)
+      log=$dir/build/test/$run.log
+      if (( rc == 124 )); then
+        broken+=" $run(time-out)"
+      elif (( rc >= 128 )) && ! grep -qE '^(TEST FAILED|ERROR|%Error|%Fatal)' "$log"; then
+        broken+=" $run(rc $rc)"
+      else
+        failed+=" $run"
+        [[ -n $reason ]] || reason=$(grep -m1 -E '^(TEST FAILED|ERROR|%Error|%Fatal)' "$log" | cut -c1-100)
+      fi
+    elif grep -q "^BUILD FAILED" "$dir/run.log"; then
+      verdict no-build "$(grep -m1 '^BUILD FAILED' "$dir/run.log" | cut -d' ' -f3)"
+      return
+    else
+      broken+=" $run(no result)"
+    fi
+  done
+
+  if [[ -n $failed ]]; then
+    verdict killed "by$failed: $reason"
+  elif [[ -n $broken ]]; then
+    verdict error "could not run$broken"
+  elif (( passed == named )); then
+    verdict survived "$tests"
+  else
+    verdict error "no runs"
+  fi
+}
+export -f run_mutant
+
+echo "$selected" | xargs -P "$jobs" -I {} bash -c 'run_mutant "$@"' _ {} "$root" "$table" "$build" "$base_failed"
+
+# RESULTS
+killed=0; survived=0; nobuild=0; gone=0; errors=0; unwaived=0
+declare -A status_of=()
+for id in $selected; do
+  if [[ ! -f $build/$id/verdict ]]; then
+    echo "$id error no verdict"
+    errors=$((errors + 1))
+    continue
+  fi
+  IFS=$'\t' read -r _ status detail < "$build/$id/verdict"
+  case $status in
+    killed) killed=$((killed + 1)) ;;
+    survived)
+      survived=$((survived + 1))
+      if [[ -n ${waived[$id]:-} ]]; then
+        detail+=" (waived: ${waived[$id]})"
+      else
+        unwaived=$((unwaived + 1))
+      fi ;;
+    no-build) nobuild=$((nobuild + 1)) ;;
+    "line gone") gone=$((gone + 1)) ;;
+    *) errors=$((errors + 1)) ;;
+  esac
+  [[ $status == error ]] || status_of[$id]=$status
+  printf '%s %-9s %s\n' "$id" "$status" "$detail"
+done
+
+# STATUS COLUMN
+# Only the status of rows that ran is rewritten; errors leave it as it was.
+for id in "${!status_of[@]}"; do
+  echo "$id	${status_of[$id]}"
+done > "$build/status.tsv"
+awk -F'\t' -v OFS='\t' 'NR == FNR { status[$1] = $2; next }
+  FNR > 1 && ($1 in status) { $10 = status[$1] } { print }' "$build/status.tsv" "$table" \
+  > "$build/table.tsv" && cp "$build/table.tsv" "$table"
+
+echo "mutants: $killed killed, $survived survived, $nobuild no-build, $gone line gone"
+if [[ -n $base_failed ]]; then
+  echo "FAIL mutants: baseline runs do not pass:$base_failed (see $build/base.log)"
+fi
+if (( errors > 0 )); then
+  echo "FAIL mutants: $errors could not be run"
+fi
+if (( unwaived > 0 )); then
+  echo "FAIL mutants: $unwaived survivors without a waiver"
+fi
+(( errors == 0 && unwaived == 0 )) && [[ -z $base_failed ]]

@@ -1,0 +1,923 @@
+class mkc_tb_failure;
+  longint        age;        // the failing write
+  longint        low;        // failure cycle F lies in [low, high]
+  longint        high;
+  bit            definite;
+endclass
+
+class mkc_tb_stream_event;
+  longint low;
+  longint high;
+  int     kind;   // 0 failure, 1 drain, 2 re-enable
+endclass
+
+class mkc_tb_setting;
+  longint cycle;  // APB access cycle, the value holds from the next cycle
+  int     value;
+endclass
+
+class mkc_tb_request;
+  int           tag;
+  bit           is_write;
+  longint       line_addr;
+  mkc_fab_op_e  opcode;
+  bit           relaxed;
+  int           slice;
+  longint       cycle;
+  bit           refused;   // waiting for its resend
+endclass
+
+class mkc_tb_ref_model;
+  mkc_tb_config  cfg;
+  mkc_tb_memory  memory;
+
+  // AXI expectations
+  mkc_tb_burst   b_queue[int][$];
+  mkc_tb_burst   r_queue[int][$];
+  int            bursts_open;
+  longint        write_age_next;
+  longint        read_age_next;
+
+  // ordering state
+  mkc_tb_line_op stream_writes[MAX_STREAMS][$];
+  mkc_tb_line_op pending_writes[longint][$];
+  mkc_tb_line_op pending_reads[longint][$];
+  mkc_tb_line_op latest_write[longint];           // key {line, stream}
+  mkc_tb_failure failures[MAX_STREAMS][$];
+  mkc_tb_stream_event stream_events[MAX_STREAMS][$];
+  mkc_tb_setting late_mode_writes[MAX_STREAMS][$];
+  mkc_tb_setting timeout_writes[MAX_STREAMS][$];
+
+  // fabric state
+  mkc_tb_request requests[int];                   // by tag, from first request to leaving
+  mkc_tb_line_op tag_op[int];
+  int            line_owner[longint];             // tag in flight on the line
+  string         line_history[longint][$];        // fabric reads of a line, for reports
+  longint        line_free_cycle[longint];        // next request allowed from this cycle
+
+  // options
+  bit            expect_early_before_completion;
+
+  // statistics
+  int            lines_committed;
+  int            lines_aborted;
+  int            lines_read;
+  longint        commit_cycles[$];
+  longint        read_line_cycles[$];
+  longint        write_fabric_time_sum;
+  longint        write_overhead_sum;
+  longint        write_lifetime_count;
+  longint        read_fabric_time_sum;             // request to the line's last R beat
+  longint        read_overhead_sum;                // AR handshake to request
+  longint        read_lifetime_count;
+  int            b_count;
+  int            r_burst_count;
+  int            write_lines_open;    // accepted write ops without an acknowledge
+
+  function new(mkc_tb_config config_value, mkc_tb_memory memory_value);
+    cfg    = config_value;
+    memory = memory_value;
+  endfunction
+
+  // Every response is lost on reset; the home memory stays.
+  function void reset();
+    b_queue.delete();
+    r_queue.delete();
+    bursts_open = 0;
+    for (int stream = 0; stream < MAX_STREAMS; stream++) begin
+      stream_writes[stream].delete();
+      failures[stream].delete();
+      stream_events[stream].delete();
+      late_mode_writes[stream].delete();
+      timeout_writes[stream].delete();
+    end
+    pending_writes.delete();
+    pending_reads.delete();
+    write_lines_open = 0;
+    latest_write.delete();
+    requests.delete();
+    tag_op.delete();
+    line_owner.delete();
+    line_free_cycle.delete();
+  endfunction
+
+  // REGISTER SHADOW
+  function void note_late_mode(int stream, int value, longint cycle);
+    mkc_tb_setting setting = new();
+    setting.cycle = cycle;
+    setting.value = value;
+    late_mode_writes[stream].push_back(setting);
+  endfunction
+
+  function void note_timeout(int stream, int value, longint cycle);
+    mkc_tb_setting setting = new();
+    setting.cycle = cycle;
+    setting.value = value;
+    timeout_writes[stream].push_back(setting);
+  endfunction
+
+  function void note_command(int stream, int kind, longint cycle);
+    mkc_tb_stream_event event_item = new();
+    event_item.low  = cycle + 1;
+    event_item.high = cycle + 3;
+    event_item.kind = kind;
+    stream_events[stream].push_back(event_item);
+  endfunction
+
+  function string describe_mode_writes(int stream, longint cycle);
+    string text = "";
+    foreach (late_mode_writes[stream][position]) begin
+      if (late_mode_writes[stream][position].cycle < cycle - 60 || late_mode_writes[stream][position].cycle > cycle + 20) continue;
+      text = {text, $sformatf("\n    S_CTRL[%0d] <= %0d in cycle %0d", stream, late_mode_writes[stream][position].value,
+                              late_mode_writes[stream][position].cycle)};
+    end
+    return text;
+  endfunction
+
+  function int late_mode_at(int stream, longint cycle);
+    int value = 0;
+    foreach (late_mode_writes[stream][position]) begin
+      if (late_mode_writes[stream][position].cycle < cycle) value = late_mode_writes[stream][position].value;
+    end
+    return value;
+  endfunction
+
+  function int timeout_at(int stream, longint cycle);
+    int value = int'(TIMEOUT_RESET);
+    foreach (timeout_writes[stream][position]) begin
+      if (timeout_writes[stream][position].cycle < cycle) value = timeout_writes[stream][position].value;
+    end
+    return value;
+  endfunction
+
+  // Possible stream states in a cycle, as a set over {NORMAL, CONTAINED, DRAINING}.
+  static function bit [2:0] apply_event(bit [2:0] states, int kind);
+    bit [2:0] result = '0;
+    for (int state = 0; state < 3; state++) begin
+      if (!states[state]) continue;
+      case (kind)
+        0: result[STREAM_CONTAINED] = 1'b1;
+        1: result[(state == STREAM_NORMAL) ? STREAM_DRAINING : state] = 1'b1;
+        default: result[STREAM_NORMAL] = 1'b1;
+      endcase
+    end
+    return result;
+  endfunction
+
+  function bit [2:0] stream_states_at(int stream, longint cycle);
+    bit [2:0] states = 3'b001;
+    foreach (stream_events[stream][position]) begin
+      mkc_tb_stream_event event_item = stream_events[stream][position];
+      if (cycle > event_item.high) states = apply_event(states, event_item.kind);
+      else if (cycle >= event_item.low) states = states | apply_event(states, event_item.kind);
+    end
+    return states;
+  endfunction
+
+  function void classify_burst(mkc_tb_burst burst, longint cycle);
+    bit [2:0] states;
+    if (burst.stream >= cfg.num_streams) begin
+      burst.no_fabric = 1;
+      return;
+    end
+    states = stream_states_at(burst.stream, cycle);
+    if (!states[STREAM_NORMAL]) burst.no_fabric = 1;
+    else if (states != 3'b001) burst.no_fabric_maybe = 1;
+  endfunction
+
+  // AXI ACCEPTANCE
+  function void aw_accepted(mkc_tb_burst burst, longint cycle);
+    burst.addr_cycle = cycle;
+    burst.lines_open_before = write_lines_open;
+    burst.late_mode  = (burst.stream < cfg.num_streams) ? late_mode_at(burst.stream, cycle) : 0;
+    classify_burst(burst, cycle);
+    b_queue[burst.id].push_back(burst);
+    bursts_open++;
+    foreach (burst.ops[position]) begin
+      mkc_tb_line_op op = burst.ops[position];
+      op.age = write_age_next++;
+      if (burst.no_fabric) continue;
+      if (burst.no_fabric_maybe) op.may_drop = 1;
+      stream_writes[op.stream].push_back(op);
+      write_lines_open++;
+      pending_writes[op.line_addr].push_back(op);
+      latest_write[{op.line_addr[41:0], 5'(op.stream)}] = op;
+    end
+    if (cfg.verbose > 1) mkc_tb_note($sformatf("AW %s", burst.describe()));
+  endfunction
+
+  function void w_beat(mkc_tb_burst burst, int beat, longint cycle);
+    mkc_tb_line_op op = burst.ops[burst.beat_op[beat]];
+    burst.w_beats_done++;
+    if (beat == op.last_beat) op.wdone_cycle = cycle;
+    if (beat == burst.len) burst.wlast_cycle = cycle;
+  endfunction
+
+  function void ar_accepted(mkc_tb_burst burst, longint cycle);
+    burst.addr_cycle = cycle;
+    classify_burst(burst, cycle);
+    r_queue[burst.id].push_back(burst);
+    bursts_open++;
+    foreach (burst.ops[position]) begin
+      mkc_tb_line_op op = burst.ops[position];
+      longint key = {op.line_addr[41:0], 5'(op.stream)};
+      op.age = read_age_next++;
+      op.row_status[0] = 0;
+      op.row_status[1] = 0;
+      if (burst.no_fabric) continue;
+      if (burst.no_fabric_maybe) begin
+        op.may_drop  = 1;
+        op.may_error = 1;
+      end
+      if (!op.relaxed) begin
+        if (latest_write.exists(key)) op.required_write = latest_write[key];
+        foreach (stream_writes[op.stream][index]) begin
+          mkc_tb_line_op write_op = stream_writes[op.stream][index];
+          if (write_op.ack_cycle < 0 && write_op.cmp_status != FAB_OK) begin
+            op.fence.push_back(write_op);
+            if (write_op.must_abort) op.must_error = 1;
+          end
+        end
+      end
+      pending_reads[op.line_addr].push_back(op);
+    end
+    if (cfg.verbose > 1) mkc_tb_note($sformatf("AR %s", burst.describe()));
+  endfunction
+
+  // AXI RESPONSES
+  function void b_response(int id, int resp, longint cycle);
+    mkc_tb_burst burst;
+    bit          all_acked = 1;
+    bit          all_committed = 1;
+    bit          okay_allowed;
+    bit          slverr_allowed;
+    longint      last_ack = -1;
+    if (!b_queue.exists(id) || b_queue[id].size() == 0) begin
+      mkc_tb_error($sformatf("B for ID 0x%0h with no write burst outstanding", id));
+      return;
+    end
+    burst = b_queue[id].pop_front();
+    if (b_queue[id].size() == 0) b_queue.delete(id);
+    burst.responded  = 1;
+    burst.resp_cycle = cycle;
+    bursts_open--;
+    b_count++;
+    if (burst.wlast_cycle < 0 || burst.wlast_cycle >= cycle) begin
+      mkc_tb_error($sformatf("B of %s before the cycle after its WLAST (WLAST cycle %0d)",
+                             burst.describe(), burst.wlast_cycle));
+    end
+
+    foreach (burst.ops[position]) begin
+      mkc_tb_line_op op = burst.ops[position];
+      if (op.ack_cycle >= 0) begin
+        if (op.ack_cycle > last_ack) last_ack = op.ack_cycle;
+        if (!op.committed) all_committed = 0;
+      end else begin
+        all_acked     = 0;
+        all_committed = 0;
+      end
+    end
+
+    if (burst.no_fabric) begin
+      okay_allowed   = 0;
+      slverr_allowed = 1;
+    end else if (burst.late_mode) begin
+      bit early = 0;
+      foreach (burst.ops[position]) begin
+        mkc_tb_line_op op = burst.ops[position];
+        if (op.ack_cycle < 0) begin
+          if (op.req_cycle >= 0 || !op.may_drop) begin
+            mkc_tb_error($sformatf("late-mode B of %s (AW cycle %0d) before the acknowledge of %s%s",
+                                   burst.describe(), burst.addr_cycle, op.describe(),
+                                   describe_mode_writes(burst.stream, burst.addr_cycle)));
+            early = 1;
+          end else begin
+            op.must_not_send = 1;
+          end
+        end
+      end
+      okay_allowed   = all_committed || early;
+      slverr_allowed = !all_committed || burst.no_fabric_maybe;
+    end else begin
+      okay_allowed   = 1;
+      slverr_allowed = burst.no_fabric_maybe || stream_failed_since(burst);
+      // Early B must beat the home whenever all of the burst's lines could hold a tracker at once
+      // and its WLAST came well ahead of the first completion.
+      if (expect_early_before_completion &&
+          burst.lines_open_before + burst.ops.size() <= cfg.num_wr_trackers) begin
+        longint first_completion = -1;
+        foreach (burst.ops[position]) begin
+          longint completion = burst.ops[position].cmp_cycle;
+          if (completion >= 0 && (first_completion < 0 || completion < first_completion)) first_completion = completion;
+        end
+        if (first_completion >= 0 && first_completion < cycle && burst.wlast_cycle + 20 < first_completion) begin
+          mkc_tb_error($sformatf("early-mode B of %s in cycle %0d, after the completion of one of its lines in cycle %0d (WLAST %0d)",
+                                 burst.describe(), cycle, first_completion, burst.wlast_cycle));
+        end
+      end
+    end
+    if (burst.no_fabric_maybe) okay_allowed = 1;
+
+    if (resp == AXI_RESP_OKAY && !okay_allowed) begin
+      mkc_tb_error($sformatf("B OKAY for %s, expected SLVERR", burst.describe()));
+    end else if (resp == AXI_RESP_SLVERR && !slverr_allowed) begin
+      mkc_tb_error($sformatf("B SLVERR for %s, expected OKAY", burst.describe()));
+    end else if (resp != AXI_RESP_OKAY && resp != AXI_RESP_SLVERR) begin
+      mkc_tb_error($sformatf("B response %0d for %s", resp, burst.describe()));
+    end
+    if (cfg.verbose > 1) mkc_tb_note($sformatf("B %s resp %0d", burst.describe(), resp));
+  endfunction
+
+  function bit stream_failed_since(mkc_tb_burst burst);
+    if (burst.stream >= cfg.num_streams) return 0;
+    foreach (failures[burst.stream][position]) begin
+      if (failures[burst.stream][position].high + 16 >= burst.addr_cycle) return 1;
+    end
+    return 0;
+  endfunction
+
+  function void r_beat(int id, beat_data_t data, int resp, bit last, beat_poison_t user,
+                       longint cycle);
+    mkc_tb_burst   burst;
+    mkc_tb_line_op op;
+    int            beat;
+    int            row;
+    beat_data_t    row_mask_bits;
+    beat_poison_t  all_ones;
+    if (!r_queue.exists(id) || r_queue[id].size() == 0) begin
+      mkc_tb_error($sformatf("R beat for ID 0x%0h with no read burst outstanding", id));
+      return;
+    end
+    burst = r_queue[id][0];
+    beat  = burst.r_beats_done++;
+    op    = burst.ops[burst.beat_op[beat]];
+    row   = burst.beat_row[beat];
+    row_mask_bits = (cfg.row_bytes == LINE_BYTES) ? '1 : beat_data_t'({256{1'b1}});
+    all_ones      = beat_poison_t'((1 << (cfg.row_bytes / 8)) - 1);
+    data = data & row_mask_bits;
+    user = user & all_ones;
+
+    if (burst.addr_cycle >= cycle) begin
+      mkc_tb_error($sformatf("R beat of %s before the cycle after its AR", burst.describe()));
+    end
+    if (last != (beat == burst.len)) begin
+      mkc_tb_error($sformatf("RLAST %0d on beat %0d of %s", last, beat, burst.describe()));
+    end
+
+    if (resp == AXI_RESP_SLVERR) begin
+      op.rerror = 1;
+      check_error_beat(burst, op, row, data, user, all_ones);
+    end else if (resp == AXI_RESP_OKAY) begin
+      op.rokay = 1;
+      if (burst.no_fabric) begin
+        mkc_tb_error($sformatf("R OKAY for %s, answered without the fabric", burst.describe()));
+      end
+      if (op.must_error) begin
+        mkc_tb_error($sformatf("R OKAY for %s, its fence holds a failed write", op.describe()));
+      end
+      if (user != '0) begin
+        mkc_tb_error($sformatf("RUSER 0x%0h on an OKAY beat of %s", user, op.describe()));
+      end
+      if (op.row_status[row] != FAB_OK || row_poison(op, row) != '0) begin
+        if (op.match_unique) begin
+          mkc_tb_error($sformatf("R OKAY for %s, the home sent row %0d with an error or poison",
+                                 op.describe(), row));
+        end
+      end
+      op.rdata[row * cfg.row_bytes * 8 +: 256] = data[255:0];
+      if (cfg.row_bytes == LINE_BYTES) op.rdata = data;
+      op.rmask |= mkc_tb_row_mask(row, cfg.row_bytes);
+    end else begin
+      mkc_tb_error($sformatf("R response %0d for %s", resp, burst.describe()));
+    end
+
+    if (beat == op.last_beat) finish_read_op(op, cycle);
+    if (beat == burst.len) begin
+      void'(r_queue[id].pop_front());
+      if (r_queue[id].size() == 0) r_queue.delete(id);
+      burst.responded  = 1;
+      burst.resp_cycle = cycle;
+      bursts_open--;
+      r_burst_count++;
+      if (cfg.verbose > 1) mkc_tb_note($sformatf("R done %s", burst.describe()));
+    end
+  endfunction
+
+  function void check_error_beat(mkc_tb_burst burst, mkc_tb_line_op op, int row, beat_data_t data,
+                                 beat_poison_t user, beat_poison_t all_ones);
+    int           chunks = cfg.row_bytes / 8;
+    beat_poison_t poison = row_poison(op, row);
+    bit           containment = burst.no_fabric || op.must_error || op.may_error ||
+                                op.timeout_possible;
+    bit           flit_error  = op.rows_from_home[row] &&
+                                (op.row_status[row] != FAB_OK || poison != '0);
+    if (burst.no_fabric || op.must_error) begin
+      if (data != '0 || user != all_ones) begin
+        mkc_tb_error($sformatf("SLVERR beat of %s without the fabric has RDATA 0x%0h RUSER 0x%0h",
+                               op.describe(), data, user));
+      end
+      return;
+    end
+    if (flit_error) begin
+      if (op.row_status[row] != FAB_OK && user != all_ones) begin
+        mkc_tb_error($sformatf("RUSER 0x%0h for a row of %s that arrived with status %0d",
+                               user, op.describe(), op.row_status[row]));
+      end else if (op.row_status[row] == FAB_OK && user != poison) begin
+        mkc_tb_error($sformatf("RUSER 0x%0h for a row of %s that arrived with poison 0x%0h",
+                               user, op.describe(), poison));
+      end
+      return;
+    end
+    if (containment && data == '0 && user == all_ones) return;
+    if (!op.match_unique && line_had_error(op)) return;
+    mkc_tb_error($sformatf("R SLVERR for %s (RUSER 0x%0h), no error expected", op.describe(), user));
+  endfunction
+
+  function beat_poison_t row_poison(mkc_tb_line_op op, int row);
+    int chunks = cfg.row_bytes / 8;
+    return beat_poison_t'((op.row_poison >> (row * chunks)) & ((1 << chunks) - 1));
+  endfunction
+
+  function bit line_had_error(mkc_tb_line_op op);
+    return cfg.rd_error_permille > 0 || cfg.rd_poison_permille > 0;
+  endfunction
+
+  // A read op returned every beat: its OKAY rows must be one state of the line seen in its window.
+  function void finish_read_op(mkc_tb_line_op op, longint cycle);
+    mkc_tb_version found;
+    int            minimum = 0;
+    op.rlast_cycle = cycle;
+    lines_read++;
+    if (op.req_cycle >= 0) begin
+      read_fabric_time_sum += cycle - op.req_cycle;
+      read_overhead_sum    += op.req_cycle - op.burst.addr_cycle;
+      read_lifetime_count++;
+      read_line_cycles.push_back(cycle);
+    end
+    if (op.rerror || op.rmask == '0) return;
+    if (op.required_write != null && !op.relaxed) begin
+      mkc_tb_line_op write_op = op.required_write;
+      if (write_op.committed) begin
+        minimum = write_op.version;
+      end else if (!write_op.aborted && !write_op.may_drop && !write_op.must_abort &&
+                   write_op.cmp_status == FAB_OK) begin
+        mkc_tb_error($sformatf("strict %s returned before %s of its stream committed",
+                               op.describe(), write_op.describe()));
+      end
+    end
+    if (op.match_unique && op.rows_from_home != '0) begin
+      line_mask_t home_mask = '0;
+      for (int row = 0; row < cfg.rows_per_line; row++) begin
+        if (op.rows_from_home[row]) home_mask |= mkc_tb_row_mask(row, cfg.row_bytes);
+      end
+      if (!mkc_tb_masked_equal(op.rdata, op.row_data, op.rmask & home_mask)) begin
+        mkc_tb_error($sformatf("RDATA of %s differs from the data the home sent (tag %0d, rows %b, %s)\n  seen %h\n  sent %h",
+                               op.describe(), op.tag, op.rmask[0] + 2 * op.rmask[LINE_BYTES - 1],
+                               op.burst.describe(), op.rdata, op.row_data));
+        foreach (line_history[op.line_addr][position]) $display("    %s", line_history[op.line_addr][position]);
+        return;
+      end
+    end
+    if (!memory.find_version(op.line_addr, op.rdata, op.rmask, op.burst.addr_cycle, cycle, minimum,
+                             found)) begin
+      mkc_tb_error($sformatf("RDATA of %s is no state of the line between cycles %0d and %0d%s\n  seen %h\n  now  %h",
+                             op.describe(), op.burst.addr_cycle, cycle,
+                             minimum > 0 ? $sformatf(" at or after version %0d", minimum) : "",
+                             op.rdata, memory.get(op.line_addr).data));
+    end
+  endfunction
+
+  // FABRIC REQUESTS
+  function void fabric_request(bit write_lane, mkc_fab_req_t req, longint cycle);
+    int            tag  = int'(req.tag);
+    longint        line = longint'(req.line_addr);
+    mkc_tb_request request;
+    int            expected_slice = int'(mkc_slice_hash(req.line_addr, cfg.num_slices));
+
+    if (int'(req.slice) != expected_slice) begin
+      mkc_tb_error($sformatf("request tag %0d line 0x%0h went to slice %0d, the hash gives %0d",
+                             tag, line, req.slice, expected_slice));
+    end
+    if (write_lane) begin
+      if (tag >= cfg.num_wr_trackers) mkc_tb_error($sformatf("write request with read tag %0d", tag));
+      if (!(req.opcode inside {FAB_WR_FULL, FAB_WR_PARTIAL, FAB_WR_NOSNOOP})) begin
+        mkc_tb_error($sformatf("write lane opcode %0d", req.opcode));
+      end
+    end else begin
+      if (tag < cfg.num_wr_trackers || tag >= cfg.num_wr_trackers + cfg.num_rd_trackers) begin
+        mkc_tb_error($sformatf("read request with tag %0d outside the read tags", tag));
+      end
+      if (!(req.opcode inside {FAB_RD_SNAPSHOT, FAB_RD_NOSNOOP})) begin
+        mkc_tb_error($sformatf("read lane opcode %0d", req.opcode));
+      end
+    end
+
+    if (req.reserved) begin
+      if (!requests.exists(tag) || !requests[tag].refused) begin
+        mkc_tb_error($sformatf("resend of tag %0d that has no retry outstanding", tag));
+        return;
+      end
+      request = requests[tag];
+      if (request.line_addr != line || request.opcode != req.opcode || request.slice != int'(req.slice) ||
+          request.relaxed != req.relaxed) begin
+        mkc_tb_error($sformatf("resend of tag %0d is no copy of its request", tag));
+      end
+      request.refused = 0;
+      return;
+    end
+
+    if (requests.exists(tag)) begin
+      mkc_tb_error($sformatf("new request on tag %0d, which still belongs to line 0x%0h",
+                             tag, requests[tag].line_addr));
+    end
+    request           = new();
+    request.tag       = tag;
+    request.is_write  = write_lane;
+    request.line_addr = line;
+    request.opcode    = req.opcode;
+    request.relaxed   = req.relaxed;
+    request.slice     = int'(req.slice);
+    request.cycle     = cycle;
+    requests[tag]     = request;
+
+    // line hazard
+    if (line_owner.exists(line)) begin
+      mkc_tb_error($sformatf("request tag %0d on line 0x%0h while tag %0d is in flight there",
+                             tag, line, line_owner[line]));
+    end else if (line_free_cycle.exists(line) && cycle < line_free_cycle[line]) begin
+      mkc_tb_error($sformatf("request tag %0d on line 0x%0h in cycle %0d, allowed from %0d",
+                             tag, line, cycle, line_free_cycle[line]));
+    end
+    line_owner[line] = tag;
+
+    if (!write_lane) match_read(request, cycle);
+    if (cfg.verbose > 2) mkc_tb_note($sformatf("request tag %0d line 0x%0h opcode %0d", tag, line, req.opcode));
+  endfunction
+
+  function bit fence_clear(mkc_tb_line_op op, longint cycle);
+    foreach (op.fence[index]) begin
+      mkc_tb_line_op write_op = op.fence[index];
+      if (write_op.cmp_status == FAB_OK && write_op.cmp_cycle < cycle) continue;
+      if (write_op.ack_cycle >= 0 && write_op.ack_cycle <= cycle) continue;
+      if (write_op.may_drop && write_op.req_cycle < 0) continue;
+      return 0;
+    end
+    return 1;
+  endfunction
+
+  function void match_read(mkc_tb_request request, longint cycle);
+    int            chosen = -1;
+    int            count  = 0;
+    mkc_tb_line_op op;
+    if (pending_reads.exists(request.line_addr)) begin
+      foreach (pending_reads[request.line_addr][position]) begin
+        mkc_tb_line_op candidate = pending_reads[request.line_addr][position];
+        bit nosnoop = (request.opcode == FAB_RD_NOSNOOP);
+        if (candidate.nosnoop != nosnoop || candidate.relaxed != request.relaxed) continue;
+        if (candidate.burst.addr_cycle >= cycle) continue;
+        if (!candidate.relaxed && !fence_clear(candidate, cycle)) continue;
+        if (candidate.required_write != null && candidate.required_write.ack_cycle < 0 &&
+            !candidate.required_write.may_drop && !candidate.relaxed) continue;
+        if (chosen < 0) chosen = position;
+        count++;
+      end
+    end
+    if (chosen < 0) begin
+      mkc_tb_error($sformatf("read request tag %0d line 0x%0h (opcode %0d, relaxed %0d) matches no accepted read whose fence is clear%s",
+                             request.tag, request.line_addr, request.opcode, request.relaxed,
+                             explain_reads(request.line_addr, cycle)));
+      return;
+    end
+    op = pending_reads[request.line_addr][chosen];
+    if (count > 1) begin
+      foreach (pending_reads[request.line_addr][position]) pending_reads[request.line_addr][position].match_shared = 1;
+    end
+    pending_reads[request.line_addr].delete(chosen);
+    if (pending_reads[request.line_addr].size() == 0) pending_reads.delete(request.line_addr);
+    op.tag          = request.tag;
+    op.slice        = request.slice;
+    op.req_cycle    = cycle;
+    op.match_unique = (count == 1) && !op.match_shared;
+    tag_op[request.tag] = op;
+  endfunction
+
+  function string explain_reads(longint line, longint cycle);
+    string text = "";
+    if (!pending_reads.exists(line)) return "\n  no read of the line is waiting";
+    foreach (pending_reads[line][position]) begin
+      mkc_tb_line_op candidate = pending_reads[line][position];
+      text = {text, $sformatf("\n  waiting %s, AR cycle %0d", candidate.describe(), candidate.burst.addr_cycle)};
+      foreach (candidate.fence[index]) begin
+        mkc_tb_line_op write_op = candidate.fence[index];
+        if (write_op.cmp_status == FAB_OK && write_op.cmp_cycle < cycle) continue;
+        if (write_op.ack_cycle >= 0 && write_op.ack_cycle <= cycle) continue;
+        text = {text, $sformatf("\n    fence holds %s: AW %0d, last W %0d, request %0d, completion %0d status %0d",
+                                write_op.describe(), write_op.burst.addr_cycle, write_op.wdone_cycle,
+                                write_op.req_cycle, write_op.cmp_cycle, write_op.cmp_status)};
+      end
+      if (candidate.required_write != null) begin
+        text = {text, $sformatf("\n    newest same-stream write of the line %s: acknowledge %0d",
+                                candidate.required_write.describe(), candidate.required_write.ack_cycle)};
+      end
+    end
+    return text;
+  endfunction
+
+  function void fabric_retry(int tag, longint cycle);
+    if (requests.exists(tag)) requests[tag].refused = 1;
+  endfunction
+
+  // The whole line has arrived at the home: find the write op it belongs to.
+  function void fabric_write_data(int tag, line_data_t data, line_mask_t mask, line_poison_t poison,
+                                  longint cycle);
+    mkc_tb_request request;
+    mkc_tb_line_op op;
+    int            chosen = -1;
+    if (!requests.exists(tag)) begin
+      mkc_tb_error($sformatf("write data for tag %0d with no request", tag));
+      return;
+    end
+    request = requests[tag];
+    if (pending_writes.exists(request.line_addr)) begin
+      foreach (pending_writes[request.line_addr][position]) begin
+        mkc_tb_line_op candidate = pending_writes[request.line_addr][position];
+        if (candidate.mask == mask && mkc_tb_masked_equal(candidate.data, data, mask) &&
+            candidate.poison == poison) begin
+          chosen = position;
+          break;
+        end
+        if (!candidate.may_drop) break;
+      end
+    end
+    if (chosen < 0) begin
+      if (pending_writes.exists(request.line_addr)) begin
+        op = pending_writes[request.line_addr][0];
+        mkc_tb_error($sformatf("write tag %0d on line 0x%0h carries other data than the next write of the line, %s\n  mask %h seen %h\n  data seen %h\n  expected  %h\n  poison seen %h expected %h",
+                               tag, request.line_addr, op.describe(), mask, op.mask, data, op.data,
+                               poison, op.poison));
+      end else begin
+        mkc_tb_error($sformatf("write tag %0d on line 0x%0h matches no accepted write",
+                               tag, request.line_addr));
+      end
+      return;
+    end
+    op = pending_writes[request.line_addr][chosen];
+    for (int position = 0; position < chosen; position++) begin
+      pending_writes[request.line_addr][position].must_not_send = 1;
+    end
+    pending_writes[request.line_addr].delete(chosen);
+    if (pending_writes[request.line_addr].size() == 0) pending_writes.delete(request.line_addr);
+
+    op.tag        = tag;
+    op.slice      = request.slice;
+    op.req_cycle  = request.cycle;
+    op.data_cycle = cycle;
+    tag_op[tag]   = op;
+    if (op.must_not_send) begin
+      mkc_tb_error($sformatf("%s reached the fabric after a younger write of its stream committed",
+                             op.describe()));
+    end
+    if (op.wdone_cycle < 0 || op.wdone_cycle >= request.cycle) begin
+      mkc_tb_error($sformatf("%s requested in cycle %0d before its last W beat was in (cycle %0d)",
+                             op.describe(), request.cycle, op.wdone_cycle));
+    end
+    if (op.nosnoop && request.opcode != FAB_WR_NOSNOOP ||
+        !op.nosnoop && op.mask == '1 && request.opcode != FAB_WR_FULL ||
+        !op.nosnoop && op.mask != '1 && request.opcode != FAB_WR_PARTIAL) begin
+      mkc_tb_error($sformatf("%s sent with opcode %0d", op.describe(), request.opcode));
+    end
+    if (op.relaxed != request.relaxed) begin
+      mkc_tb_error($sformatf("%s sent with relaxed %0d", op.describe(), request.relaxed));
+    end
+  endfunction
+
+  function void fabric_completion(int tag, int status, longint cycle);
+    mkc_tb_line_op op;
+    if (!tag_op.exists(tag)) return;
+    op            = tag_op[tag];
+    op.cmp_cycle  = cycle;
+    op.cmp_status = status;
+    if (status != FAB_OK) add_failure(op, cycle, cycle, 1);
+  endfunction
+
+  // A write of the stream fails in a cycle of [low, high].
+  function void add_failure(mkc_tb_line_op failed, longint low, longint high, bit definite);
+    mkc_tb_failure      failure = new();
+    mkc_tb_stream_event event_item = new();
+    int                 stream = failed.stream;
+    failure.age      = failed.age;
+    failure.low      = low;
+    failure.high     = high;
+    failure.definite = definite;
+    failures[stream].push_back(failure);
+    failed.must_abort = definite;
+    event_item.low  = low;
+    event_item.high = high + 3;
+    event_item.kind = 0;
+    stream_events[stream].push_back(event_item);
+    foreach (stream_writes[stream][position]) begin
+      mkc_tb_line_op op = stream_writes[stream][position];
+      if (op.age > failed.age && op.req_cycle < 0) op.may_drop = 1;
+    end
+    foreach (pending_reads[line]) begin
+      foreach (pending_reads[line][position]) begin
+        mkc_tb_line_op op = pending_reads[line][position];
+        if (op.stream != stream) continue;
+        op.may_error = 1;
+        op.may_drop  = 1;
+        foreach (op.fence[index]) if (op.fence[index] == failed && definite) op.must_error = 1;
+      end
+    end
+    if (cfg.verbose > 0) mkc_tb_note($sformatf("failure of %s in [%0d, %0d]", failed.describe(), low, high));
+  endfunction
+
+  function void fabric_ack(int tag, bit commit, longint cycle);
+    mkc_tb_line_op op;
+    if (!tag_op.exists(tag)) begin
+      mkc_tb_error($sformatf("acknowledge for tag %0d, which has no write in flight", tag));
+      return;
+    end
+    op = tag_op[tag];
+    if (op.cmp_cycle < 0 || op.cmp_cycle >= cycle) begin
+      mkc_tb_error($sformatf("acknowledge of %s before the cycle after its completion", op.describe()));
+    end
+    if (commit) begin
+      if (op.cmp_status != FAB_OK) begin
+        mkc_tb_error($sformatf("commit of %s after completion status %0d", op.describe(), op.cmp_status));
+      end
+      if (op.must_abort) mkc_tb_error($sformatf("commit of failed %s", op.describe()));
+      foreach (failures[op.stream][position]) begin
+        mkc_tb_failure failure = failures[op.stream][position];
+        if (failure.definite && failure.age < op.age && cycle > failure.high + 2) begin
+          mkc_tb_error($sformatf("commit of %s in cycle %0d after an older write of its stream failed in cycle %0d",
+                                 op.describe(), cycle, failure.high));
+        end
+      end
+      if (!op.relaxed) check_strict_commit(op, cycle);
+      op.committed = 1;
+      lines_committed++;
+      commit_cycles.push_back(cycle);
+      if (op.wdone_cycle >= 0) begin
+        write_fabric_time_sum += cycle - op.req_cycle;
+        write_overhead_sum    += op.req_cycle - op.wdone_cycle;
+        write_lifetime_count++;
+      end
+    end else begin
+      bit expected = op.cmp_status != FAB_OK || op.must_abort || op.timeout_possible;
+      foreach (failures[op.stream][position]) begin
+        if (failures[op.stream][position].age < op.age) expected = 1;
+      end
+      if (!expected) mkc_tb_error($sformatf("abort of %s, which did not fail", op.describe()));
+      op.aborted = 1;
+      lines_aborted++;
+    end
+    op.ack_cycle = cycle;
+    write_lines_open--;
+    release_line(op.line_addr, tag, cycle);
+    tag_op.delete(tag);
+    requests.delete(tag);
+    while (stream_writes[op.stream].size() > 0 &&
+           (stream_writes[op.stream][0].ack_cycle >= 0 || stream_writes[op.stream][0].must_not_send)) begin
+      void'(stream_writes[op.stream].pop_front());
+    end
+  endfunction
+
+  function void check_strict_commit(mkc_tb_line_op op, longint cycle);
+    foreach (stream_writes[op.stream][position]) begin
+      mkc_tb_line_op older = stream_writes[op.stream][position];
+      if (older.age >= op.age) break;
+      if (older.ack_cycle >= 0 && older.ack_cycle < cycle) continue;
+      if (older.req_cycle >= 0 || !older.may_drop) begin
+        mkc_tb_error($sformatf("strict commit of %s while older %s is not acknowledged",
+                               op.describe(), older.describe()));
+      end else begin
+        older.must_not_send = 1;
+      end
+    end
+  endfunction
+
+  function void release_line(longint line, int tag, longint free_from);
+    if (line_owner.exists(line) && line_owner[line] == tag) line_owner.delete(line);
+    line_free_cycle[line] = free_from;
+  endfunction
+
+  function void home_commit(int tag, mkc_tb_version version);
+    mkc_tb_line_op op = version.writer;
+    if (op != null) op.version = version.index;
+  endfunction
+
+  // A read flit is at the port: remember what the home sent.
+  function void fabric_read_flit(int tag, int row, int status, line_poison_t poison, line_data_t data,
+                                 bit last, longint cycle);
+    mkc_tb_line_op op;
+    int            chunks = cfg.row_bytes / 8;
+    if (!tag_op.exists(tag)) begin
+      if (last && requests.exists(tag)) begin
+        release_line(requests[tag].line_addr, tag, cycle + 1);
+        requests.delete(tag);
+      end
+      return;
+    end
+    op = tag_op[tag];
+    line_history[op.line_addr].push_back($sformatf("tag %0d (op %0d) requested %0d, row %0d sent for cycle %0d: %h",
+                                                   tag, op.uid, op.req_cycle, row, cycle, data));
+    if (line_history[op.line_addr].size() > 8) void'(line_history[op.line_addr].pop_front());
+    op.rows_from_home[row] = 1'b1;
+    op.row_status[row]     = status;
+    for (int chunk = 0; chunk < chunks; chunk++) op.row_poison[row * chunks + chunk] = poison[chunk];
+    op.row_data[row * cfg.row_bytes * 8 +: 256] = data[255:0];
+    if (cfg.row_bytes == LINE_BYTES) op.row_data = data;
+    if (last) begin
+      release_line(op.line_addr, tag, cycle + 1);
+      tag_op.delete(tag);
+      requests.delete(tag);
+    end
+  endfunction
+
+  // Responses held back by the home: the write may time out inside the specified window.
+  function void response_delayed(int tag, longint arrival, longint cycle);
+    mkc_tb_request request;
+    mkc_tb_line_op op;
+    int            ticks;
+    int            trackers;
+    longint        low;
+    longint        high;
+    if (!requests.exists(tag)) return;
+    request  = requests[tag];
+    ticks    = timeout_at(tag_stream(tag), request.cycle);
+    trackers = request.is_write ? cfg.num_wr_trackers : cfg.num_rd_trackers;
+    if (ticks == 0) return;
+    low  = request.cycle + 256 * ticks;
+    high = request.cycle + 256 * (ticks + 2) + trackers;
+    if (arrival >= 0 && arrival < low) return;
+    if (tag_op.exists(tag)) begin
+      op = tag_op[tag];
+      op.timeout_possible = 1;
+      if (request.is_write) add_failure(op, low, (arrival >= 0 && arrival < high) ? arrival : high,
+                                        arrival < 0 || arrival > high);
+    end
+  endfunction
+
+  function int tag_stream(int tag);
+    if (tag_op.exists(tag)) return tag_op[tag].stream;
+    return 0;
+  endfunction
+
+  // END OF TEST
+  function void final_check();
+    foreach (b_queue[id]) begin
+      foreach (b_queue[id][position]) begin
+        mkc_tb_error($sformatf("no B for %s", b_queue[id][position].describe()));
+      end
+    end
+    foreach (r_queue[id]) begin
+      foreach (r_queue[id][position]) begin
+        mkc_tb_error($sformatf("R incomplete for %s (%0d beats)", r_queue[id][position].describe(),
+                               r_queue[id][position].r_beats_done));
+      end
+    end
+    for (int stream = 0; stream < MAX_STREAMS; stream++) begin
+      foreach (stream_writes[stream][position]) begin
+        mkc_tb_line_op op = stream_writes[stream][position];
+        if (op.ack_cycle < 0 && !op.may_drop) mkc_tb_error($sformatf("no acknowledge for %s", op.describe()));
+      end
+    end
+    foreach (requests[tag]) begin
+      if (requests[tag].refused) mkc_tb_error($sformatf("tag %0d was refused and never resent", tag));
+    end
+  endfunction
+
+  function void dump_state();
+    int shown = 0;
+    foreach (b_queue[id]) begin
+      mkc_tb_burst burst = b_queue[id][0];
+      $display("  waiting for B: %s, AW %0d, WLAST %0d, %0d W beats", burst.describe(), burst.addr_cycle,
+               burst.wlast_cycle, burst.w_beats_done);
+      foreach (burst.ops[position]) begin
+        mkc_tb_line_op op = burst.ops[position];
+        $display("    %s tag %0d request %0d completion %0d acknowledge %0d", op.describe(), op.tag,
+                 op.req_cycle, op.cmp_cycle, op.ack_cycle);
+      end
+    end
+    foreach (r_queue[id]) begin
+      mkc_tb_burst burst = r_queue[id][0];
+      $display("  waiting for R: %s, AR %0d, %0d beats done", burst.describe(), burst.addr_cycle,
+               burst.r_beats_done);
+      foreach (burst.ops[position]) begin
+        mkc_tb_line_op op = burst.ops[position];
+        $display("    %s tag %0d request %0d rows from home %b", op.describe(), op.tag, op.req_cycle,
+                 op.rows_from_home);
+      end
+    end
+    foreach (requests[tag]) begin
+      if (shown++ > 40) break;
+      $display("  tag %0d line 0x%0h %s since %0d%s", tag, requests[tag].line_addr,
+               requests[tag].is_write ? "write" : "read", requests[tag].cycle,
+               requests[tag].refused ? ", refused, no resend yet" : "");
+    end
+  endfunction
+
+  function bit quiet();
+    return bursts_open == 0 && tag_op.size() == 0 && requests.size() == 0;
+  endfunction
+endclass

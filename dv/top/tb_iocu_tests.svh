@@ -1,0 +1,467 @@
+// TEST SETUP
+// Test defaults are set before the plusargs are read, so a run line can still override them.
+function automatic void configure_test();
+  case (cfg.test)
+    "rand": begin
+      cfg.w_early_percent = 10;
+    end
+    "wr_throughput", "rd_throughput", "mixed_throughput": begin
+      cfg.aw_valid_percent = 100;
+      cfg.w_valid_percent  = 100;
+      cfg.ar_valid_percent = 100;
+      cfg.bready_percent   = 100;
+      cfg.rready_percent   = 100;
+      cfg.w_lag_max        = 0;
+      cfg.relaxed_percent  = 0;
+      cfg.nosnoop_percent  = 0;
+      cfg.set_wr_latency(30, 60);
+      cfg.set_rd_latency(60, 100);
+      cfg.cpu_poll_percent = 0;
+    end
+    "reset_mid": begin
+      cfg.set_wr_latency(80, 160);
+      cfg.retry_permille = 50;
+    end
+    "first_cycle": begin
+      cfg.aw_valid_percent = 100;
+      cfg.w_valid_percent  = 100;
+      cfg.ar_valid_percent = 100;
+    end
+    "regs_basic": begin
+      cfg.set_wr_latency(150, 200);
+      cfg.bready_percent = 100;
+      cfg.w_lag_max      = 4;
+    end
+    "alloc_retire_race": begin
+      cfg.aw_valid_percent = 100;
+      cfg.w_valid_percent  = 100;
+      cfg.ar_valid_percent = 100;
+      cfg.bready_percent   = 100;
+      cfg.rready_percent   = 100;
+      cfg.w_lag_max        = 0;
+      cfg.ack_delay_max    = 0;
+      cfg.grant_delay_min  = 1;
+      cfg.grant_delay_max  = 1;
+      cfg.set_wr_latency(40, 40);
+      cfg.set_rd_latency(40, 40);
+    end
+    "same_line": begin
+      cfg.num_ids        = 4;
+      cfg.w_lag_max      = 16;
+      cfg.set_wr_latency(10, 40);
+      cfg.set_rd_latency(10, 40);
+    end
+    "late_b": begin
+      cfg.bready_percent = 50;
+    end
+    "early_b": begin
+      cfg.set_wr_latency(150, 200);
+      cfg.bready_percent   = 100;
+      cfg.w_lag_max        = 8;
+      cfg.read_percent     = 10;
+      cfg.write_line_limit = (NUM_WR_TRACKERS / 2 > 4) ? NUM_WR_TRACKERS / 2 : 4;
+    end
+    default: ;
+  endcase
+endfunction
+
+task automatic run_test();
+  case (cfg.test)
+    "rand":              test_rand();
+    "wr_throughput":     test_wr_throughput();
+    "rd_throughput":     test_rd_throughput();
+    "mixed_throughput":  test_mixed_throughput();
+    "reset_mid":         test_reset_mid();
+    "first_cycle":       test_first_cycle();
+    "regs_basic":        test_regs_basic();
+    "alloc_retire_race": test_alloc_retire_race();
+    "same_line":         test_same_line();
+    "late_b":            test_late_b();
+    "early_b":           test_early_b();
+    default: mkc_tb_error($sformatf("unknown test %s", cfg.test));
+  endcase
+endtask
+
+task automatic start_up();
+  wait_cycles(mkc_tb_range(3, 10));
+  release_request = 1;
+  while (!rst_n) @(posedge clk);
+  wait_cycles(4);
+endtask
+
+function automatic void start_random(int bursts);
+  traffic.pattern      = TRAFFIC_RANDOM;
+  traffic.write_target += bursts - bursts * cfg.read_percent / 100;
+  traffic.read_target  += bursts * cfg.read_percent / 100;
+endfunction
+
+// RANDOM TRAFFIC
+task automatic test_rand();
+  start_up();
+  traffic.use_streams(8);
+  start_random(cfg.num_bursts);
+  wait_quiet();
+endtask
+
+task automatic test_same_line();
+  start_up();
+  traffic.use_streams(4);
+  traffic.shared_percent = 85;
+  traffic.flag_percent   = 15;
+  start_random(cfg.num_bursts);
+  wait_quiet();
+endtask
+
+task automatic test_late_b();
+  start_up();
+  for (int stream = 0; stream < NUM_STREAMS; stream++) write_late_mode(stream, 1);
+  traffic.use_streams(8);
+  start_random(cfg.num_bursts);
+  wait_quiet();
+endtask
+
+task automatic test_early_b();
+  start_up();
+  ref_model.expect_early_before_completion = 1;
+  traffic.use_streams(8);
+  start_random(cfg.num_bursts / 2);
+  wait_quiet();
+endtask
+
+// THROUGHPUT
+// Rates are taken between the 10th and 90th percentile of the finished lines, away from the
+// ramp at both ends.
+function automatic real steady_rate(ref longint cycles[$]);
+  int first = cycles.size() / 10;
+  int last  = cycles.size() * 9 / 10;
+  if (last <= first || cycles[last] == cycles[first]) return 0.0;
+  return real'(last - first) / real'(cycles[last] - cycles[first]);
+endfunction
+
+function automatic real average(longint sum, longint count);
+  return (count == 0) ? 0.0 : real'(sum) / real'(count);
+endfunction
+
+function automatic void report_write_rate(string name, real target);
+  real rate     = steady_rate(ref_model.commit_cycles);
+  real fabric   = average(ref_model.write_fabric_time_sum, ref_model.write_lifetime_count);
+  real overhead = average(ref_model.write_overhead_sum, ref_model.write_lifetime_count);
+  $display("RESULT %s lines_per_cycle=%0.3f tracker_lifetime=%0.1f fabric_cycles=%0.1f overhead_cycles=%0.1f",
+           name, rate, fabric + overhead, fabric, overhead);
+  if (rate < target) mkc_tb_error($sformatf("%s reached %0.3f write lines per cycle, target %0.2f", name, rate, target));
+endfunction
+
+function automatic void report_read_rate(string name, real target);
+  real rate     = steady_rate(ref_model.read_line_cycles);
+  real fabric   = average(ref_model.read_fabric_time_sum, ref_model.read_lifetime_count);
+  real overhead = average(ref_model.read_overhead_sum, ref_model.read_lifetime_count);
+  $display("RESULT %s lines_per_cycle=%0.3f slot_lifetime=%0.1f ar_to_request=%0.1f",
+           name, rate, fabric, overhead);
+  if (rate < target) mkc_tb_error($sformatf("%s reached %0.3f read lines per cycle, target %0.2f", name, rate, target));
+endfunction
+
+task automatic test_wr_throughput();
+  start_up();
+  traffic.use_streams(1);
+  traffic.pattern         = TRAFFIC_WRITE_STREAM;
+  traffic.write_rate      = 1.0;
+  traffic.max_burst_lines = 4;
+  traffic.write_target    = cfg.num_bursts * 3;
+  wait_quiet();
+  if (cfg.retry_permille > 0) report_write_rate("wr_throughput_retry", 0.75);
+  else report_write_rate("wr_throughput", 0.9);
+endtask
+
+task automatic test_rd_throughput();
+  start_up();
+  traffic.use_streams(1);
+  traffic.use_ids(16);
+  traffic.pattern        = TRAFFIC_READ_STREAM;
+  traffic.read_rate      = 1.0;
+  traffic.max_read_lines = 8;
+  traffic.read_target    = cfg.num_bursts * 2;
+  wait_quiet();
+  report_read_rate("rd_throughput", 0.9);
+endtask
+
+// Reads and writes of one stream are offered at 0.70 lines per cycle each, a little above the
+// 14 GB/s (0.66 lines per cycle) the root port moves each way.
+task automatic test_mixed_throughput();
+  start_up();
+  traffic.use_streams(1);
+  traffic.use_ids(16);
+  traffic.pattern         = TRAFFIC_MIXED;
+  traffic.write_rate      = 0.70;
+  traffic.read_rate       = 0.70;
+  traffic.max_burst_lines = 4;
+  traffic.max_read_lines  = 8;
+  traffic.write_target    = cfg.num_bursts * 2;
+  traffic.read_target     = cfg.num_bursts;
+  wait_quiet();
+  report_write_rate("mixed_throughput_writes", 0.66);
+  report_read_rate("mixed_throughput_reads", 0.66);
+endtask
+
+// RESET IN MID-TRAFFIC
+// Reset lands while the home blocks lines and holds credits and retries, then traffic goes on
+// to the same lines.
+task automatic test_reset_mid();
+  start_up();
+  traffic.use_streams(4);
+  traffic.shared_percent = 30;
+  for (int round = 0; round < 3; round++) begin
+    int blocked;
+    int waited = 0;
+    start_random(cfg.num_bursts / 4);
+    do begin
+      wait_cycles(1);
+      waited++;
+      blocked = 0;
+      foreach (memory.lines[line]) if (memory.lines[line].blocked) blocked++;
+    end while ((blocked < 3 || waited < 200) && waited < 5000);
+    if (blocked < 3) mkc_tb_error($sformatf("round %0d: only %0d lines blocked before reset", round, blocked));
+    mkc_tb_note($sformatf("reset with %0d lines blocked and %0d home transactions", blocked, home.txns.size()));
+    assert_reset(mkc_tb_range(2, 20));
+    foreach (memory.lines[line]) begin
+      if (memory.lines[line].blocked) mkc_tb_error($sformatf("line 0x%0h still blocked after reset", line));
+    end
+    wait_cycles(mkc_tb_range(0, 3));
+  end
+  start_random(cfg.num_bursts / 4);
+  wait_quiet();
+endtask
+
+// FIRST CYCLE AFTER RESET
+// An AW with its first W beat, an AR and an APB setup phase are all presented in cycle 1.
+task automatic test_first_cycle();
+  mkc_tb_burst write_burst;
+  mkc_tb_burst read_burst;
+  longint      line;
+  start_up();
+  for (int round = 0; round < 6; round++) begin
+    logic [31:0] rdata;
+    bit          slverr;
+    bit          with_write = (round % 3) != 2;
+    bit          with_read  = (round % 3) != 1;
+    #0.7 rst_n = 1'b0;
+    wait_cycles(mkc_tb_range(2, 6));
+    wait (reset_handled);
+    line = traffic.data_line(0) + round * 5;
+    write_burst = null;
+    read_burst  = null;
+    if (with_write) begin
+      write_burst = traffic.make_full_write(0, line, 1, 5, 0);
+      write_burst.w_early = 1;
+      traffic.aw_queue.push_back(write_burst);
+    end
+    if (with_read) begin
+      read_burst = traffic.make_full_read(0, line + (round % 2), 1, 6, 0);
+      traffic.ar_queue.push_back(read_burst);
+    end
+    release_request = 1;
+    @(posedge clk);
+    fork
+      apb_read(int'(REG_ID), rdata, slverr);
+      begin
+        @(posedge clk);
+        @(posedge clk);
+        if (!apb_pready) mkc_tb_error("PREADY low in cycle 1 after reset");
+        if (!axi_awready || !axi_arready) mkc_tb_error("AWREADY or ARREADY low in cycle 1 after reset");
+      end
+    join
+    if (rdata !== MKC_ID_VALUE || slverr) begin
+      mkc_tb_error($sformatf("ID read from cycle 1 returned 0x%08h PSLVERR %0d", rdata, slverr));
+    end
+    if (write_burst != null && write_burst.addr_cycle != reset_release_cycle) begin
+      mkc_tb_error($sformatf("AW presented in cycle 1 (cycle %0d) accepted in cycle %0d",
+                             reset_release_cycle, write_burst.addr_cycle));
+    end
+    if (read_burst != null && read_burst.addr_cycle != reset_release_cycle) begin
+      mkc_tb_error($sformatf("AR presented in cycle 1 (cycle %0d) accepted in cycle %0d",
+                             reset_release_cycle, read_burst.addr_cycle));
+    end
+    wait_quiet();
+  end
+  start_random(40);
+  wait_quiet();
+endtask
+
+// REGISTERS
+task automatic test_regs_basic();
+  logic [31:0] value;
+  bit          slverr;
+  longint      access_cycle;
+  logic [31:0] param0;
+  logic [31:0] param1;
+  int          timeouts[MAX_STREAMS];
+  start_up();
+  param0 = {8'(NUM_SLICES), 8'(NUM_STREAMS), 8'(NUM_RD_TRACKERS), 8'(NUM_WR_TRACKERS)};
+  param1 = {8'd10, 8'd48, 16'(DATA_WIDTH)};
+
+  // reset values
+  expect_read(int'(REG_ID), MKC_ID_VALUE, 0, "ID");
+  expect_read(int'(REG_PARAM0), param0, 0, "PARAM0");
+  expect_read(int'(REG_PARAM1), param1, 0, "PARAM1");
+  expect_read(int'(REG_INT_STATUS), 32'h0, 0, "INT_STATUS");
+  expect_read(int'(REG_INT_MASK), 32'h1C00, 0, "INT_MASK");
+  expect_read(int'(REG_INT_CLEAR), 32'h0, 0, "INT_CLEAR");
+  expect_read(int'(REG_LOG_STATUS), 32'h0, 0, "LOG_STATUS");
+  expect_read(int'(REG_LOG_HEAD0), 32'h0, 0, "LOG_HEAD0");
+  expect_read(int'(REG_LOG_HEAD1), 32'h0, 0, "LOG_HEAD1");
+  expect_read(int'(REG_LOG_HEAD2), 32'h0, 0, "LOG_HEAD2");
+  expect_read(int'(REG_LOG_POP), 32'h0, 0, "LOG_POP");
+  expect_read(int'(REG_LOG_OVERFLOW), 32'h0, 0, "LOG_OVERFLOW");
+  for (int kind = 0; kind < NUM_ERR_TYPES; kind++) begin
+    expect_read(int'(REG_COUNTER_BASE) + 4 * kind, 32'h0, 0, $sformatf("COUNTER[%0d]", kind));
+  end
+  for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+    int block = int'(REG_STREAM_BASE) + stream * STREAM_STRIDE;
+    expect_read(block + int'(SREG_CTRL), 32'h0, 0, $sformatf("S_CTRL[%0d]", stream));
+    expect_read(block + int'(SREG_TIMEOUT), 32'd64, 0, $sformatf("S_TIMEOUT[%0d]", stream));
+    expect_read(block + int'(SREG_STATUS), 32'h10, 0, $sformatf("S_STATUS[%0d]", stream));
+    expect_read(block + int'(SREG_ERR_COUNT), 32'h0, 0, $sformatf("S_ERR_COUNT[%0d]", stream));
+    expect_read(block + int'(SREG_CMD), 32'h0, 0, $sformatf("S_CMD[%0d]", stream));
+    expect_read(block + 32'h14, 32'h0, 1, $sformatf("stream %0d offset 0x14", stream));
+    expect_read(block + 32'h1C, 32'h0, 1, $sformatf("stream %0d offset 0x1C", stream));
+  end
+
+  // undefined addresses and access rules
+  expect_read(32'h00C, 32'h0, 1, "undefined 0x00C");
+  expect_read(32'h038, 32'h0, 1, "undefined 0x038");
+  expect_read(32'h074, 32'h0, 1, "undefined 0x074");
+  expect_read(32'h0FC, 32'h0, 1, "undefined 0x0FC");
+  expect_read(32'h002, 32'h0, 1, "unaligned 0x002");
+  expect_read(int'(REG_INT_MASK) + 1, 32'h0, 1, "unaligned INT_MASK");
+  if (NUM_STREAMS < MAX_STREAMS) begin
+    expect_read(int'(REG_STREAM_BASE) + NUM_STREAMS * STREAM_STRIDE, 32'h0, 1, "S_CTRL past the streams");
+  end
+  apb_write(int'(REG_ID), 32'h1234_5678, 4'hF, slverr, access_cycle);
+  if (!slverr) mkc_tb_error("write to ID did not get PSLVERR");
+  expect_read(int'(REG_ID), MKC_ID_VALUE, 0, "ID after a write");
+  apb_write(int'(REG_PARAM0), 32'h0, 4'hF, slverr, access_cycle);
+  if (!slverr) mkc_tb_error("write to PARAM0 did not get PSLVERR");
+  apb_write(32'h0F0, 32'hFFFF_FFFF, 4'hF, slverr, access_cycle);
+  if (!slverr) mkc_tb_error("write to undefined 0x0F0 did not get PSLVERR");
+
+  // mask with byte strobes
+  apb_write(int'(REG_INT_MASK), 32'hFFFF_A5A5, 4'h1, slverr, access_cycle);
+  if (slverr) mkc_tb_error("write to INT_MASK got PSLVERR");
+  expect_read(int'(REG_INT_MASK), 32'h0000_1CA5, 0, "INT_MASK after a byte write");
+  apb_write(int'(REG_INT_MASK), 32'h0000_FFFF, 4'h3, slverr, access_cycle);
+  expect_read(int'(REG_INT_MASK), 32'h0000_FFFF, 0, "INT_MASK all set");
+  apb_write(int'(REG_INT_MASK), 32'h0000_1C00, 4'hF, slverr, access_cycle);
+  expect_read(int'(REG_INT_MASK), 32'h0000_1C00, 0, "INT_MASK back to reset");
+
+  // per-stream modes and timeouts
+  for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+    int block = int'(REG_STREAM_BASE) + stream * STREAM_STRIDE;
+    timeouts[stream] = $urandom_range(16'hFFFF);
+    if (timeouts[stream] < 8) timeouts[stream] += 8;
+    apb_write(block + int'(SREG_TIMEOUT), {16'($urandom_range(16'hFFFF)), 16'(timeouts[stream])}, 4'hF, slverr,
+              access_cycle);
+    if (slverr) mkc_tb_error($sformatf("write to S_TIMEOUT[%0d] got PSLVERR", stream));
+    ref_model.note_timeout(stream, timeouts[stream], access_cycle);
+    write_late_mode(stream, stream % 2);
+  end
+  for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+    int block = int'(REG_STREAM_BASE) + stream * STREAM_STRIDE;
+    expect_read(block + int'(SREG_TIMEOUT), 32'(timeouts[stream]), 0, $sformatf("S_TIMEOUT[%0d]", stream));
+    expect_read(block + int'(SREG_CTRL), 32'(stream % 2), 0, $sformatf("S_CTRL[%0d]", stream));
+  end
+  begin
+    int block = int'(REG_STREAM_BASE);
+    apb_write(block + int'(SREG_TIMEOUT), 32'h0000_AB00, 4'h2, slverr, access_cycle);
+    timeouts[0] = (timeouts[0] & 16'h00FF) | 16'hAB00;
+    ref_model.note_timeout(0, timeouts[0], access_cycle);
+    expect_read(block + int'(SREG_TIMEOUT), 32'(timeouts[0]), 0, "S_TIMEOUT[0] after a byte write");
+    apb_write(block + int'(SREG_STATUS), 32'h3, 4'hF, slverr, access_cycle);
+    if (!slverr) mkc_tb_error("write to S_STATUS[0] did not get PSLVERR");
+  end
+
+  // B mode changes while writes are in flight; each burst keeps the mode of its AW cycle.
+  ref_model.expect_early_before_completion = 0;
+  traffic.use_streams(NUM_STREAMS < 4 ? NUM_STREAMS : 4);
+  cfg.read_percent       = 20;
+  cfg.write_line_limit   = (NUM_WR_TRACKERS / 2 > 4) ? NUM_WR_TRACKERS / 2 : 4;
+  start_random(cfg.num_bursts / 3);
+  while (!traffic.done()) begin
+    wait_cycles(mkc_tb_range(5, 60));
+    write_late_mode($urandom_range(traffic.streams.size() - 1), $urandom_range(1));
+  end
+  wait_quiet();
+
+  // idle once everything has drained
+  wait_cycles(8);
+  for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+    int block = int'(REG_STREAM_BASE) + stream * STREAM_STRIDE;
+    expect_read(block + int'(SREG_STATUS), 32'h10, 0, $sformatf("S_STATUS[%0d] after traffic", stream));
+  end
+  expect_read(int'(REG_INT_STATUS), 32'h0, 0, "INT_STATUS after traffic");
+  if (irq) mkc_tb_error("irq high after error-free traffic");
+endtask
+
+// ALLOCATION IN THE RETIRE CYCLE
+// A write of stream 0 is placed so that its allocation falls on every cycle around the
+// acknowledge of the write before it, on the same or another line and with the same or another
+// ID. A strict read is swept around the completion the same way. Then a tracker-bound stream
+// makes every allocation land on a retirement.
+task automatic test_alloc_retire_race();
+  mkc_tb_burst first;
+  mkc_tb_burst second;
+  mkc_tb_burst reader;
+  longint      to_ack = -1;
+  longint      to_completion = -1;
+  longint      line = traffic.data_line(0);
+  start_up();
+  for (int round = 0; round < 4 * 24; round++) begin
+    int  delta     = (round % 24) - 18;
+    bit  same_line = (round / 24) % 2;
+    bit  same_id   = (round / 48) % 2;
+    longint start;
+    first = traffic.make_full_write(0, line, 1, 1, 0);
+    traffic.aw_queue.push_back(first);
+    while (first.addr_cycle < 0) wait_cycles(1);
+    start = first.addr_cycle;
+    if (to_ack < 0) begin
+      while (first.ops[0].ack_cycle < 0) wait_cycles(1);
+      to_ack        = first.ops[0].ack_cycle - start;
+      to_completion = first.ops[0].cmp_cycle - start;
+      mkc_tb_note($sformatf("write acknowledged %0d cycles and completed %0d cycles after its AW",
+                            to_ack, to_completion));
+      continue;
+    end
+    second = traffic.make_full_write(0, same_line ? line : line + 1, 1, same_id ? 1 : 2, 0);
+    reader = traffic.make_full_read(0, line + 2, 1, 3, 0);
+    fork
+      begin
+        while (edge_count < start + to_ack + delta - 1) wait_cycles(1);
+        traffic.aw_queue.push_back(second);
+      end
+      begin
+        while (edge_count < start + to_completion + delta - 1) wait_cycles(1);
+        traffic.ar_queue.push_back(reader);
+      end
+    join
+    wait_quiet();
+    line += 4;
+  end
+
+  // tracker-bound stream
+  cfg.set_wr_latency(90, 110);
+  traffic.use_streams(1);
+  traffic.pattern         = TRAFFIC_WRITE_STREAM;
+  traffic.write_rate      = 1.0;
+  traffic.max_burst_lines = 1;
+  traffic.write_target    = cfg.num_bursts * 2;
+  cfg.read_percent        = 0;
+  fork
+    begin
+      while (!traffic.done()) begin
+        wait_cycles(mkc_tb_range(10, 40));
+        traffic.ar_queue.push_back(traffic.make_full_read(0, traffic.data_line(0) + traffic.write_cursor - 1,
+                                                          1, 7, 0));
+      end
+    end
+  join
+  wait_quiet();
+endtask

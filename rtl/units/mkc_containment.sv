@@ -1,0 +1,530 @@
+// Containment: timeout wheel, stream states, abort broadcast, error log and interrupt.
+module mkc_containment
+  import mkc_pkg::*;
+#(
+  parameter int unsigned NUM_WR_TRACKERS = 64,
+  parameter int unsigned NUM_RD_TRACKERS = 96,
+  parameter int unsigned NUM_STREAMS     = 32
+) (
+  input  logic                       clk,
+  input  logic                       rst_n,
+
+  // FAILURES AND ERRORS
+  input  mkc_fail_t                  wt_cu_fail [FAIL_PORTS],
+  input  mkc_err_event_t             fe_cu_err [FE_ERR_PORTS],
+  input  mkc_err_event_t             wt_cu_err [WT_ERR_PORTS],
+  input  mkc_err_event_t             rt_cu_err [RT_ERR_PORTS],
+  input  mkc_err_event_t             fp_cu_err [FP_ERR_PORTS],
+
+  // STREAM CONTROL
+  output mkc_stream_state_e          cu_all_stream_state [NUM_STREAMS],
+  output logic [NUM_STREAMS-1:0]     cu_oe_hold,
+  output mkc_abort_t                 cu_all_abort,
+  input  logic [NUM_STREAMS-1:0]     fe_cu_stream_busy,
+  input  logic [NUM_STREAMS-1:0]     wt_cu_stream_busy,
+  input  logic [NUM_STREAMS-1:0]     rt_cu_stream_busy,
+  input  logic [NUM_STREAMS-1:0]     oe_cu_stream_busy,
+
+  // TIMEOUT WHEEL
+  input  mkc_tag_event_t             fp_all_wr_req_sent,
+  input  mkc_tag_event_t             fp_all_rd_req_sent,
+  input  logic [NUM_WR_TRACKERS-1:0] wt_cu_wait_vec,
+  input  logic [NUM_RD_TRACKERS-1:0] rt_cu_wait_vec,
+  input  mkc_stream_t                oe_all_wr_stream [NUM_WR_TRACKERS],
+  input  mkc_stream_t                oe_all_rd_stream [NUM_RD_TRACKERS],
+  input  mkc_line_addr_t             oe_all_wr_line_addr [NUM_WR_TRACKERS],
+  input  mkc_line_addr_t             oe_all_rd_line_addr [NUM_RD_TRACKERS],
+  output mkc_idx_event_t             cu_wt_timeout,
+  output mkc_idx_event_t             cu_rt_timeout,
+
+  // REGISTERS
+  input  logic [TIMEOUT_W-1:0]       rg_cu_timeout [NUM_STREAMS],
+  input  logic [15:0]                rg_cu_int_mask,
+  input  mkc_reg_cmd_t               rg_cu_cmd,
+  output logic [NUM_STREAMS-1:0]     cu_rg_idle,
+  output logic [ERR_COUNT_W-1:0]     cu_rg_err_count [NUM_STREAMS],
+  output logic [15:0]                cu_rg_int_status,
+  output logic                       cu_rg_log_valid,
+  output mkc_err_record_t            cu_rg_log_head,
+  output logic [7:0]                 cu_rg_log_level,
+  output logic [COUNTER_W-1:0]       cu_rg_log_overflow,
+  output logic [COUNTER_W-1:0]       cu_rg_counter [NUM_ERR_TYPES],
+
+  output logic                       irq
+);
+
+  localparam int unsigned NUM_SOURCES = FAIL_PORTS + FE_ERR_PORTS + WT_ERR_PORTS
+                                        + RT_ERR_PORTS + FP_ERR_PORTS;
+  localparam int unsigned SOURCE_W    = $clog2(NUM_SOURCES);
+  localparam int unsigned LOG_DEPTH   = 16;
+  localparam int unsigned LOG_LEVEL_W = $clog2(LOG_DEPTH + 1);
+  localparam int unsigned DEADLINE_W  = TIMEOUT_W + 2;
+  localparam int unsigned WR_PTR_W    = $clog2(NUM_WR_TRACKERS);
+  localparam int unsigned RD_PTR_W    = $clog2(NUM_RD_TRACKERS);
+  localparam int unsigned EVENT_SUM_W = $clog2(NUM_SOURCES + 1);
+  localparam int unsigned STREAM_IDX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
+
+  typedef logic [DEADLINE_W-1:0] deadline_t;
+
+  // EVENT COLLECTION
+  // Failures are logged like any other error, so every source becomes one event port.
+  mkc_err_event_t events [NUM_SOURCES];
+
+  always_comb begin
+    for (int unsigned p = 0; p < FAIL_PORTS; p++) begin
+      events[p].valid     = wt_cu_fail[p].valid;
+      events[p].kind      = wt_cu_fail[p].kind;
+      events[p].stream    = wt_cu_fail[p].stream;
+      events[p].tag_valid = 1'b1;
+      events[p].is_read   = 1'b0;
+      events[p].tag       = wt_cu_fail[p].tag;
+    end
+    for (int unsigned p = 0; p < FE_ERR_PORTS; p++) begin
+      events[FAIL_PORTS + p] = fe_cu_err[p];
+    end
+    for (int unsigned p = 0; p < WT_ERR_PORTS; p++) begin
+      events[FAIL_PORTS + FE_ERR_PORTS + p] = wt_cu_err[p];
+    end
+    for (int unsigned p = 0; p < RT_ERR_PORTS; p++) begin
+      events[FAIL_PORTS + FE_ERR_PORTS + WT_ERR_PORTS + p] = rt_cu_err[p];
+    end
+    for (int unsigned p = 0; p < FP_ERR_PORTS; p++) begin
+      events[FAIL_PORTS + FE_ERR_PORTS + WT_ERR_PORTS + RT_ERR_PORTS + p] = fp_cu_err[p];
+    end
+  end
+
+  // FAILURES THIS CYCLE
+  logic [NUM_STREAMS-1:0]     fail_now_stream;
+  logic [NUM_WR_TRACKERS-1:0] fail_now_tag;
+
+  always_comb begin
+    fail_now_stream = '0;
+    fail_now_tag    = '0;
+    for (int unsigned p = 0; p < FAIL_PORTS; p++) begin
+      if (wt_cu_fail[p].valid) begin
+        fail_now_stream[wt_cu_fail[p].stream[STREAM_IDX_W-1:0]] = 1'b1;
+        fail_now_tag[wt_cu_fail[p].tag[WR_PTR_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  // ABORT QUEUE
+  // One pending bit per failed write, so failures never queue behind each other and
+  // none is lost when several arrive in one cycle. The broadcasts commute, so the
+  // order of service is free.
+  logic [NUM_WR_TRACKERS-1:0] abort_pending_q;
+  logic [NUM_WR_TRACKERS-1:0] abort_pick_req;
+  logic                       abort_pick_valid;
+  logic [WR_PTR_W-1:0]        abort_pick_index;
+  mkc_abort_t                 abort_q;
+  logic [NUM_STREAMS-1:0]     pending_stream;
+
+  assign abort_pick_req = abort_pending_q
+                          & ~((abort_q.valid) ? (NUM_WR_TRACKERS'(1) << abort_q.tag) : '0);
+
+  mkc_find_first #(
+    .N (NUM_WR_TRACKERS)
+  ) u_abort_pick (
+    .req_i    (abort_pick_req),
+    .valid_o  (abort_pick_valid),
+    .onehot_o (),
+    .index_o  (abort_pick_index)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_pending_q <= '0;
+      abort_q         <= '0;
+    end else begin
+      abort_pending_q <= (abort_pending_q
+                          & ~((abort_q.valid) ? (NUM_WR_TRACKERS'(1) << abort_q.tag) : '0))
+                         | fail_now_tag;
+      abort_q.valid   <= abort_pick_valid;
+      if (abort_pick_valid) begin
+        abort_q.tag    <= mkc_idx_t'(abort_pick_index);
+        abort_q.stream <= oe_all_wr_stream[abort_pick_index];
+      end
+    end
+  end
+
+  assign cu_all_abort = abort_q;
+
+  // The hold covers the broadcast cycle itself; the marks are in place the cycle after.
+  always_comb begin
+    pending_stream = '0;
+    for (int unsigned t = 0; t < NUM_WR_TRACKERS; t++) begin
+      if (abort_pending_q[t]) begin
+        pending_stream[oe_all_wr_stream[t][STREAM_IDX_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
+  assign cu_oe_hold = pending_stream | fail_now_stream;
+
+  // STREAM STATES
+  mkc_stream_state_e stream_state_q [NUM_STREAMS];
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
+    mkc_stream_state_e stream_state_d;
+
+    always_comb begin
+      stream_state_d = stream_state_q[s];
+      if (rg_cu_cmd.reenable[s]) begin
+        stream_state_d = STREAM_NORMAL;
+      end else if (rg_cu_cmd.drain[s] && stream_state_q[s] == STREAM_NORMAL) begin
+        stream_state_d = STREAM_DRAINING;
+      end
+      if (fail_now_stream[s]) begin
+        stream_state_d = STREAM_CONTAINED;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stream_state_q[s] <= STREAM_NORMAL;
+      end else begin
+        stream_state_q[s] <= stream_state_d;
+      end
+    end
+
+    assign cu_all_stream_state[s] = stream_state_q[s];
+  end
+
+  // IDLE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cu_rg_idle <= '1;
+    end else begin
+      cu_rg_idle <= ~(fe_cu_stream_busy | wt_cu_stream_busy | rt_cu_stream_busy
+                      | oe_cu_stream_busy);
+    end
+  end
+
+  // COARSE TIME
+  logic [TICK_SHIFT-1:0] prescale_q;
+  deadline_t             now_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prescale_q <= '0;
+      now_q      <= '0;
+    end else begin
+      prescale_q <= prescale_q + 1'b1;
+      if (prescale_q == '1) begin
+        now_q <= now_q + 1'b1;
+      end
+    end
+  end
+
+  // A deadline has passed when now minus deadline lands in the lower half of the range.
+  function automatic logic deadline_passed(deadline_t now, deadline_t deadline);
+    deadline_t difference;
+    difference = now - deadline;
+    return ~difference[DEADLINE_W-1];
+  endfunction
+
+  // WRITE DEADLINES
+  deadline_t                  wr_deadline_q [NUM_WR_TRACKERS];
+  logic [NUM_WR_TRACKERS-1:0] wr_armed_q;
+  logic [WR_PTR_W-1:0]        wr_scan_q;
+  logic [TIMEOUT_W-1:0]       wr_send_timeout;
+  logic [WR_PTR_W-1:0]        wr_send_tag;
+
+  assign wr_send_tag     = fp_all_wr_req_sent.tag[WR_PTR_W-1:0];
+  assign wr_send_timeout = rg_cu_timeout[oe_all_wr_stream[wr_send_tag][STREAM_IDX_W-1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_armed_q <= '0;
+    end else if (fp_all_wr_req_sent.valid && !fp_all_wr_req_sent.resend) begin
+      wr_armed_q[wr_send_tag] <= (wr_send_timeout != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fp_all_wr_req_sent.valid && !fp_all_wr_req_sent.resend) begin
+      wr_deadline_q[wr_send_tag] <= now_q + deadline_t'(wr_send_timeout) + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_scan_q <= '0;
+    end else begin
+      wr_scan_q <= (wr_scan_q == WR_PTR_W'(NUM_WR_TRACKERS - 1)) ? '0 : wr_scan_q + 1'b1;
+    end
+  end
+
+  // A send to the scanned tag in this cycle rewrites its deadline, so it cannot fire.
+  assign cu_wt_timeout.valid = wt_cu_wait_vec[wr_scan_q] & wr_armed_q[wr_scan_q]
+                               & deadline_passed(now_q, wr_deadline_q[wr_scan_q])
+                               & ~(fp_all_wr_req_sent.valid
+                                   & (fp_all_wr_req_sent.tag == mkc_idx_t'(wr_scan_q)));
+  assign cu_wt_timeout.tag   = mkc_idx_t'(wr_scan_q);
+
+  // READ DEADLINES
+  deadline_t                  rd_deadline_q [NUM_RD_TRACKERS];
+  logic [NUM_RD_TRACKERS-1:0] rd_armed_q;
+  logic [RD_PTR_W-1:0]        rd_scan_q;
+  logic [TIMEOUT_W-1:0]       rd_send_timeout;
+  logic [RD_PTR_W-1:0]        rd_send_tag;
+
+  assign rd_send_tag     = fp_all_rd_req_sent.tag[RD_PTR_W-1:0];
+  assign rd_send_timeout = rg_cu_timeout[oe_all_rd_stream[rd_send_tag][STREAM_IDX_W-1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_armed_q <= '0;
+    end else if (fp_all_rd_req_sent.valid && !fp_all_rd_req_sent.resend) begin
+      rd_armed_q[rd_send_tag] <= (rd_send_timeout != '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fp_all_rd_req_sent.valid && !fp_all_rd_req_sent.resend) begin
+      rd_deadline_q[rd_send_tag] <= now_q + deadline_t'(rd_send_timeout) + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_scan_q <= '0;
+    end else begin
+      rd_scan_q <= (rd_scan_q == RD_PTR_W'(NUM_RD_TRACKERS - 1)) ? '0 : rd_scan_q + 1'b1;
+    end
+  end
+
+  assign cu_rt_timeout.valid = rt_cu_wait_vec[rd_scan_q] & rd_armed_q[rd_scan_q]
+                               & deadline_passed(now_q, rd_deadline_q[rd_scan_q])
+                               & ~(fp_all_rd_req_sent.valid
+                                   & (fp_all_rd_req_sent.tag == mkc_idx_t'(rd_scan_q)));
+  assign cu_rt_timeout.tag   = mkc_idx_t'(rd_scan_q);
+
+  // EVENT STAGE
+  // Every event is registered once; counters, status and the per-stream counts work from
+  // this copy so the event fan-in stays off the source units' paths.
+  mkc_err_event_t event_q [NUM_SOURCES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+        event_q[p] <= '0;
+      end
+    end else begin
+      for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+        event_q[p] <= events[p];
+      end
+    end
+  end
+
+  function automatic logic is_logged(mkc_err_type_e kind);
+    return (kind != EVT_WBUF_SEC) && (kind != EVT_RBUF_SEC) && (kind != EVT_DEV_POISON);
+  endfunction
+
+  // COUNTERS
+  for (genvar t = 0; t < NUM_ERR_TYPES; t++) begin : g_counter
+    logic [EVENT_SUM_W-1:0] type_events;
+    logic [COUNTER_W:0]     type_sum;
+    logic [COUNTER_W-1:0]   counter_q;
+
+    always_comb begin
+      type_events = '0;
+      for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+        type_events += EVENT_SUM_W'(event_q[p].valid && event_q[p].kind == mkc_err_type_e'(t));
+      end
+    end
+
+    assign type_sum = {1'b0, counter_q} + (COUNTER_W + 1)'(type_events);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        counter_q <= '0;
+      end else if (type_events != '0) begin
+        counter_q <= type_sum[COUNTER_W] ? '1 : type_sum[COUNTER_W-1:0];
+      end
+    end
+
+    assign cu_rg_counter[t] = counter_q;
+  end
+
+  // PER-STREAM ERROR COUNTS
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream_count
+    logic [EVENT_SUM_W-1:0] stream_events;
+    logic [ERR_COUNT_W:0]   stream_sum;
+    logic [ERR_COUNT_W-1:0] count_q;
+
+    always_comb begin
+      stream_events = '0;
+      for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+        stream_events += EVENT_SUM_W'(event_q[p].valid && is_logged(event_q[p].kind)
+                                      && event_q[p].kind != ERR_STREAM_RANGE
+                                      && event_q[p].stream == mkc_stream_t'(s));
+      end
+    end
+
+    assign stream_sum = {1'b0, count_q} + (ERR_COUNT_W + 1)'(stream_events);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q <= '0;
+      end else if (stream_events != '0) begin
+        count_q <= stream_sum[ERR_COUNT_W] ? '1 : stream_sum[ERR_COUNT_W-1:0];
+      end
+    end
+
+    assign cu_rg_err_count[s] = count_q;
+  end
+
+  // ERROR LOG HOLDING REGISTERS
+  // Each source keeps one record waiting for the log; a second record from the same
+  // source while the first still waits is lost and counted as an overflow.
+  mkc_err_event_t         hold_q [NUM_SOURCES];
+  logic [NUM_SOURCES-1:0] hold_valid;
+  logic [NUM_SOURCES-1:0] hold_take;
+  logic [NUM_SOURCES-1:0] hold_lost;
+  logic                   log_push;
+  logic                   log_push_ready;
+  logic [SOURCE_W-1:0]    log_source;
+  logic                   log_source_valid;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+      hold_valid[p] = hold_q[p].valid;
+    end
+  end
+
+  mkc_rr_arbiter #(
+    .N (NUM_SOURCES)
+  ) u_log_arbiter (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .req_i   (hold_valid),
+    .take_i  (log_push_ready),
+    .valid_o (log_source_valid),
+    .grant_o (hold_take),
+    .index_o (log_source)
+  );
+
+  assign log_push = log_source_valid & log_push_ready;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+      hold_lost[p] = event_q[p].valid & is_logged(event_q[p].kind) & hold_q[p].valid
+                     & ~(hold_take[p] & log_push_ready);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+        hold_q[p] <= '0;
+      end
+    end else begin
+      for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+        if (event_q[p].valid && is_logged(event_q[p].kind) && !hold_lost[p]) begin
+          hold_q[p] <= event_q[p];
+        end else if (hold_take[p] && log_push_ready) begin
+          hold_q[p].valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // LOG RECORD
+  mkc_err_record_t log_record;
+  mkc_line_addr_t  log_line_addr;
+  mkc_idx_t        log_tag;
+  logic            log_is_read;
+
+  assign log_tag     = hold_q[log_source].tag;
+  assign log_is_read = hold_q[log_source].is_read;
+
+  always_comb begin
+    log_line_addr = '0;
+    if (hold_q[log_source].tag_valid) begin
+      log_line_addr = log_is_read ? oe_all_rd_line_addr[log_tag[RD_PTR_W-1:0]]
+                                  : oe_all_wr_line_addr[log_tag[WR_PTR_W-1:0]];
+    end
+  end
+
+  assign log_record.kind      = hold_q[log_source].kind;
+  assign log_record.stream    = hold_q[log_source].stream;
+  assign log_record.tag_valid = hold_q[log_source].tag_valid;
+  assign log_record.tag       = log_is_read ? mkc_tag_t'(NUM_WR_TRACKERS) + mkc_tag_t'(log_tag)
+                                            : mkc_tag_t'(log_tag);
+  assign log_record.line_addr = log_line_addr;
+
+  // LOG FIFO
+  logic [LOG_LEVEL_W-1:0] log_level;
+
+  mkc_fifo #(
+    .WIDTH ($bits(mkc_err_record_t)),
+    .DEPTH (LOG_DEPTH)
+  ) u_log_fifo (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (log_push),
+    .in_ready  (log_push_ready),
+    .in_data   (log_record),
+    .out_valid (cu_rg_log_valid),
+    .out_ready (rg_cu_cmd.log_pop),
+    .out_data  (cu_rg_log_head),
+    .level     (log_level)
+  );
+
+  assign cu_rg_log_level = 8'(log_level);
+
+  // OVERFLOW COUNT
+  logic [EVENT_SUM_W-1:0] lost_count;
+  logic [COUNTER_W:0]     overflow_sum;
+  logic [COUNTER_W-1:0]   overflow_q;
+
+  always_comb begin
+    lost_count = '0;
+    for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+      lost_count += EVENT_SUM_W'(hold_lost[p]);
+    end
+  end
+
+  assign overflow_sum = {1'b0, overflow_q} + (COUNTER_W + 1)'(lost_count);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overflow_q <= '0;
+    end else if (lost_count != '0) begin
+      overflow_q <= overflow_sum[COUNTER_W] ? '1 : overflow_sum[COUNTER_W-1:0];
+    end
+  end
+
+  assign cu_rg_log_overflow = overflow_q;
+
+  // INTERRUPT
+  logic [15:0] status_set;
+  logic [15:0] int_status_q;
+  logic        irq_q;
+
+  always_comb begin
+    status_set = '0;
+    for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+      if (event_q[p].valid) begin
+        status_set[event_q[p].kind] = 1'b1;
+      end
+    end
+    status_set[INT_OVERFLOW_BIT] = |hold_lost;
+  end
+
+  // A new event wins over a clear of the same bit in one cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      int_status_q <= '0;
+      irq_q        <= 1'b0;
+    end else begin
+      int_status_q <= (int_status_q & ~rg_cu_cmd.int_clear) | status_set;
+      irq_q        <= |(int_status_q & ~rg_cu_int_mask);
+    end
+  end
+
+  assign cu_rg_int_status = int_status_q;
+  assign irq              = irq_q;
+
+endmodule

@@ -1,0 +1,213 @@
+// Retry lists per home slice, matched against the slices' credit grants.
+module mkc_fp_retry_queue
+  import mkc_pkg::*;
+#(
+  parameter int unsigned NUM_WR_TRACKERS = 64,
+  parameter int unsigned NUM_RD_TRACKERS = 96,
+  parameter int unsigned NUM_SLICES      = 8
+) (
+  input  logic                       clk,
+  input  logic                       rst_n,
+
+  // RECEIVE SIDE
+  input  logic                       retry_valid,
+  input  logic                       retry_is_read,
+  input  mkc_idx_t                   retry_index,
+  input  logic                       grant_valid,   // credit grant
+  input  mkc_slice_t                 grant_slice,
+
+  // REQUEST SLICES
+  input  mkc_idx_event_t             wr_slice_write,
+  input  mkc_slice_t                 wr_slice_write_slice,
+  input  mkc_idx_event_t             rd_slice_write,
+  input  mkc_slice_t                 rd_slice_write_slice,
+
+  // REQUEST LANES
+  output logic [NUM_WR_TRACKERS-1:0] wr_resend_vec,
+  output logic [NUM_RD_TRACKERS-1:0] rd_resend_vec,
+  input  logic [NUM_WR_TRACKERS-1:0] wr_take_vec,
+  input  logic [NUM_RD_TRACKERS-1:0] rd_take_vec
+);
+
+  localparam int unsigned NUM_TAGS  = NUM_WR_TRACKERS + NUM_RD_TRACKERS;
+  localparam int unsigned COUNT_W   = $clog2(NUM_TAGS + 1);
+
+  mkc_tag_t             retry_tag;
+  mkc_slice_t           retry_slice;
+  mkc_slice_t           wr_slice_q [NUM_WR_TRACKERS];  // slice of the last request of each tag
+  mkc_slice_t           rd_slice_q [NUM_RD_TRACKERS];
+  mkc_tag_t             grant_head;
+  mkc_tag_t             grant_next;
+
+  mkc_tag_t             next_q [NUM_TAGS];   // list link, valid while the tag is listed
+  mkc_tag_t             head_q [NUM_SLICES];
+  mkc_tag_t             tail_q [NUM_SLICES];
+  logic                 listed_q [NUM_SLICES];
+  logic [COUNT_W-1:0]   count_q [NUM_SLICES];  // credit grants not yet matched
+
+  mkc_tag_t             head_d [NUM_SLICES];
+  mkc_tag_t             tail_d [NUM_SLICES];
+  logic                 listed_d [NUM_SLICES];
+  logic [COUNT_W-1:0]   count_d [NUM_SLICES];
+  logic                 append;
+  mkc_tag_t             append_tail;
+  logic                 pop_resend;          // head of the grant's slice goes out
+  logic                 retry_resend;        // the new retry goes out at once
+  logic [NUM_TAGS-1:0]  resend_q;
+  logic [NUM_TAGS-1:0]  resend_set;
+  logic [NUM_TAGS-1:0]  resend_clear;
+
+  // FABRIC TAG
+  assign retry_tag = retry_is_read ? TAG_W'(NUM_WR_TRACKERS) + TAG_W'(retry_index)
+                                  : TAG_W'(retry_index);
+
+  // REQUEST SLICES
+  // A retry is filed under the slice its request went to, whatever its own slice field says.
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < NUM_WR_TRACKERS; i++) begin
+      if (wr_slice_write.valid && (wr_slice_write.tag == IDX_W'(i))) begin
+        wr_slice_q[i] <= wr_slice_write_slice;
+      end
+    end
+    for (int unsigned i = 0; i < NUM_RD_TRACKERS; i++) begin
+      if (rd_slice_write.valid && (rd_slice_write.tag == IDX_W'(i))) begin
+        rd_slice_q[i] <= rd_slice_write_slice;
+      end
+    end
+  end
+
+  always_comb begin
+    retry_slice = '0;
+    for (int unsigned i = 0; i < NUM_WR_TRACKERS; i++) begin
+      if (!retry_is_read && (retry_index == IDX_W'(i))) begin
+        retry_slice |= wr_slice_q[i];
+      end
+    end
+    for (int unsigned i = 0; i < NUM_RD_TRACKERS; i++) begin
+      if (retry_is_read && (retry_index == IDX_W'(i))) begin
+        retry_slice |= rd_slice_q[i];
+      end
+    end
+  end
+
+  // GRANT SLICE LOOKUP
+  always_comb begin
+    grant_head = '0;
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      if (grant_slice == SLICE_W'(s)) begin
+        grant_head |= head_q[s];
+      end
+    end
+  end
+
+  always_comb begin
+    grant_next = '0;
+    for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+      if (grant_head == TAG_W'(t)) begin
+        grant_next |= next_q[t];
+      end
+    end
+  end
+
+  // LIST UPDATE
+  // With an empty list, a grant and a retry of the same slice arriving together are
+  // matched with each other, because the grant may have overtaken its retry.
+  always_comb begin
+    append       = 1'b0;
+    append_tail  = '0;
+    pop_resend   = 1'b0;
+    retry_resend = 1'b0;
+    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+      logic retry_here;
+      logic grant_here;
+      retry_here  = retry_valid & (retry_slice == SLICE_W'(s));
+      grant_here  = grant_valid & (grant_slice == SLICE_W'(s));
+      head_d[s]   = head_q[s];
+      tail_d[s]   = tail_q[s];
+      listed_d[s] = listed_q[s];
+      count_d[s]  = count_q[s];
+
+      if (listed_q[s]) begin
+        if (grant_here) begin
+          pop_resend = 1'b1;
+          head_d[s]  = grant_next;
+          if (head_q[s] == tail_q[s]) begin
+            head_d[s]   = retry_tag;
+            listed_d[s] = retry_here;
+          end
+        end
+        if (retry_here) begin
+          tail_d[s] = retry_tag;
+          if (!(grant_here && (head_q[s] == tail_q[s]))) begin
+            append      = 1'b1;
+            append_tail = tail_q[s];
+          end
+        end
+      end else if (retry_here && (grant_here || (count_q[s] != '0))) begin
+        retry_resend = 1'b1;
+        if (!grant_here) begin
+          count_d[s] = count_q[s] - 1'b1;
+        end
+      end else if (retry_here) begin
+        head_d[s]   = retry_tag;
+        tail_d[s]   = retry_tag;
+        listed_d[s] = 1'b1;
+      end else if (grant_here && (count_q[s] != '1)) begin
+        count_d[s] = count_q[s] + 1'b1;
+      end
+    end
+  end
+
+  // SLICE STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        head_q[s]   <= '0;
+        tail_q[s]   <= '0;
+        listed_q[s] <= 1'b0;
+        count_q[s]  <= '0;
+      end
+    end else if (retry_valid || grant_valid) begin
+      for (int unsigned s = 0; s < NUM_SLICES; s++) begin
+        head_q[s]   <= head_d[s];
+        tail_q[s]   <= tail_d[s];
+        listed_q[s] <= listed_d[s];
+        count_q[s]  <= count_d[s];
+      end
+    end
+  end
+
+  // LINKS
+  always_ff @(posedge clk) begin
+    for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+      if (append && (append_tail == TAG_W'(t))) begin
+        next_q[t] <= retry_tag;
+      end
+    end
+  end
+
+  // RESEND REQUESTS
+  always_comb begin
+    resend_set = '0;
+    for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+      if ((pop_resend && (grant_head == TAG_W'(t))) ||
+          (retry_resend && (retry_tag == TAG_W'(t)))) begin
+        resend_set[t] = 1'b1;
+      end
+    end
+  end
+
+  assign resend_clear = {rd_take_vec, wr_take_vec};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resend_q <= '0;
+    end else if ((resend_set != '0) || (resend_clear != '0)) begin
+      resend_q <= (resend_q & ~resend_clear) | resend_set;
+    end
+  end
+
+  assign wr_resend_vec = resend_q[NUM_WR_TRACKERS-1:0];
+  assign rd_resend_vec = resend_q[NUM_TAGS-1:NUM_WR_TRACKERS];
+
+endmodule

@@ -1,0 +1,83 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+set reports $::env(REPORTS_DIR)
+set summary [open $reports/synth_summary.txt w]
+
+# Values go out in ps whatever unit the first Liberty file chose.
+proc ps {value} {
+  return [format "%.1f" [expr {$value * [sta::unit_scale time] * 1e12}]]
+}
+
+proc endpoint_line {kind scene path_end} {
+  set start [get_full_name [get_property $path_end startpoint]]
+  set end [get_full_name [get_property $path_end endpoint]]
+  return "path $kind $scene [ps [get_property $path_end slack]] $start $end"
+}
+
+# CLOCK
+puts $summary "period_ps [ps [get_property [get_clocks clk] period]]"
+
+# CELLS AND AREA
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set area 0.0
+set flops 0
+set latches 0
+array set macros {}
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set name [$master getName]
+  incr cells
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  if {[$master isBlock]} {
+    incr macros($name)
+  } elseif {[string match *DFF* $name]} {
+    incr flops
+  } elseif {[string match DHL* $name] || [string match DLL* $name]} {
+    incr latches
+  }
+}
+puts $summary "cells $cells"
+puts $summary [format "area_um2 %.1f" $area]
+puts $summary "flops $flops"
+puts $summary "latches $latches"
+foreach name [lsort [array names macros]] {
+  puts $summary "macro $name $macros($name)"
+}
+
+# SLACK PER CORNER
+foreach scene $::env(CORNERS) {
+  puts $summary "setup_wns $scene [ps [sta::worst_slack -max -scene $scene]]"
+  puts $summary "setup_tns $scene [ps [sta::total_negative_slack -max -scene $scene]]"
+  puts $summary "hold_wns $scene [ps [sta::worst_slack -min -scene $scene]]"
+  puts $summary "hold_tns $scene [ps [sta::total_negative_slack -min -scene $scene]]"
+
+  report_checks -scenes $scene -path_delay max -group_path_count 20 -sort_by_slack \
+    -fields {fanout slew capacitance} > $reports/timing_setup_$scene.rpt
+  report_checks -scenes $scene -path_delay min -group_path_count 20 -sort_by_slack \
+    > $reports/timing_hold_$scene.rpt
+}
+
+# WORST ENDPOINTS
+# One path per endpoint, so a wide bus does not fill the list.
+foreach {kind delay scene count} {setup max WC 10 hold min BC 10} {
+  set path_ends [find_timing_paths -scenes $scene -path_delay $delay \
+    -group_path_count $count -endpoint_path_count 1 -sort_by_slack]
+  foreach path_end [lrange $path_ends 0 [expr {$count - 1}]] {
+    puts $summary [endpoint_line $kind $scene $path_end]
+  }
+}
+
+# FAILING ENDPOINTS
+set failing [find_timing_paths -scenes WC -path_delay max -group_path_count 100000 \
+  -endpoint_path_count 1 -slack_max 0]
+set failing_list [open $reports/failing_setup_WC.txt w]
+foreach path_end $failing {
+  puts $failing_list [endpoint_line setup WC $path_end]
+}
+close $failing_list
+puts $summary "setup_failing_endpoints WC [llength $failing]"
+
+close $summary
