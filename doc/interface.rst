@@ -967,6 +967,10 @@ keeps them.
 * A grant or completion for the bridge never waits on a line the bridge holds
   blocked. The one exception is a bridge request for the blocked line itself,
   which waits for that line's acknowledge even if it arrives first.
+* A bridge request that carries a tag whose acknowledge the home has not yet
+  received waits for that acknowledge. The bridge frees a tag when it sends the
+  acknowledge and may reuse it at once, and the acknowledge names only the tag,
+  so without this rule the home could unblock or restore the wrong line.
 * On a link reset (``rst_n`` low) the home abandons every outstanding
   transaction of the bridge, restores the lines it blocked and drops its
   grants and reserved credits before it returns its initial credits.
@@ -1244,7 +1248,8 @@ Access rules:
      - ``INT_MASK``
      - RW
      - 0x00001C00
-     - [15:0] a 1 masks the matching status bit
+     - [15] and [12:0], a 1 masks the matching status bit. Bits 13 and 14
+       have no status bit and read 0
    * - 0x018
      - ``INT_CLEAR``
      - WO

@@ -43,6 +43,7 @@ build_one() {
   if ! (cd "$root" && verilator --binary --timing --assert -j 2 \
       -Wno-fatal -Wno-lint -Wno-style \
       --x-initial unique --x-assign unique \
+      -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
       -Mdir "$dir/obj" -o "../sim" --top-module "$top" \
       $params -f "$bench_dir/files.f") > "$dir/build.log" 2>&1; then
     echo "BUILD FAILED $bench.$config (see $dir/build.log)"

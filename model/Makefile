@@ -1,4 +1,3 @@
-# Murphi protocol models, checked with rumur
 SHELL      := /bin/bash
 MODEL_DIR  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 MODEL_OUT  ?= $(abspath $(MODEL_DIR)/../build/model)
@@ -7,12 +6,18 @@ RUMUR      ?= rumur
 CC         ?= gcc
 TIME_LIMIT ?= 300
 
-# The message model has a rule that is enabled only in the final quiescent state, so a state
-# with no enabled rule is a deadlock. The cycle model can always idle and relies on its
-# liveness property instead.
-RUMUR_FLAGS := --deadlock-detection stuck --counterexample-trace full
+# The message model has a rule enabled only in its final quiescent state, so any state
+# without an enabled rule is a deadlock. The cycle model can always idle, and its drain
+# rules turn a drain that cannot finish into a cycle that changes nothing.
+DEADLOCK_message         := stuck
+DEADLOCK_commit_pipeline := stuttering
 
-.PHONY: all clean $(MODELS:%=check-%)
+HOME_RULES := LINE TAG
+MSG_LINE   := bridge request reached a line the bridge still holds blocked
+MSG_TAG    := request for a tag the home still holds
+
+.PHONY: all clean home-rules $(MODELS:%=check-%) $(HOME_RULES:%=home-rule-%)
+.SECONDARY:
 
 all: $(MODELS:%=check-%)
 
@@ -20,24 +25,38 @@ $(MODEL_OUT):
 	mkdir -p $@
 
 $(MODEL_OUT)/%.c: $(MODEL_DIR)/%.m | $(MODEL_OUT)
-	$(RUMUR) $(RUMUR_FLAGS) --output $@ $<
+	$(RUMUR) --deadlock-detection $(DEADLOCK_$*) --counterexample-trace full --output $@ $<
 
-$(MODEL_OUT)/%: $(MODEL_OUT)/%.c
+$(MODEL_OUT)/%.bin: $(MODEL_OUT)/%.c
 	$(CC) -O2 -mcx16 -o $@ $< -lpthread
 
-# A run fails on any error, an unreached cover, or the time limit.
-check-%: $(MODEL_OUT)/%
+# A run fails on any error, a cover that is never hit, or the time limit.
+$(MODELS:%=check-%): check-%: $(MODEL_OUT)/%.bin
 	@echo "model $*: running, log in $(MODEL_OUT)/$*.log"
 	@start=$$(date +%s); \
 	timeout $(TIME_LIMIT) $< > $(MODEL_OUT)/$*.log 2>&1; status=$$?; \
 	elapsed=$$(( $$(date +%s) - start )); \
 	if [ $$status -eq 124 ]; then \
-	  echo "model $*: FAILED, did not finish within $(TIME_LIMIT) s"; exit 1; \
+	  echo "model $*: FAILED, no result within $(TIME_LIMIT) s"; exit 1; \
 	fi; \
 	if [ $$status -ne 0 ] || ! grep -q "No error found" $(MODEL_OUT)/$*.log; then \
-	  tail -n 60 $(MODEL_OUT)/$*.log; echo "model $*: FAILED"; exit 1; \
+	  tail -n 80 $(MODEL_OUT)/$*.log; echo "model $*: FAILED"; exit 1; \
 	fi; \
 	echo "model $*: passed, $$(grep -o '[0-9]* states' $(MODEL_OUT)/$*.log | tail -n 1) in $$elapsed s"
+
+# Each home rule is needed: without it the message model must reach the crossing it guards.
+home-rules: $(HOME_RULES:%=home-rule-%)
+
+$(HOME_RULES:%=home-rule-%): home-rule-%: $(MODEL_DIR)/message.m | $(MODEL_OUT)
+	@sed 's/HOME_WAITS_ON_$*: *true;/HOME_WAITS_ON_$*: false;/' $< > $(MODEL_OUT)/message_no_$*.m
+	@$(RUMUR) --deadlock-detection stuck --output $(MODEL_OUT)/message_no_$*.c $(MODEL_OUT)/message_no_$*.m
+	@$(CC) -O2 -mcx16 -o $(MODEL_OUT)/message_no_$*.bin $(MODEL_OUT)/message_no_$*.c -lpthread
+	@timeout $(TIME_LIMIT) $(MODEL_OUT)/message_no_$*.bin > $(MODEL_OUT)/message_no_$*.log 2>&1; \
+	if grep -q "Assertion failed: .*$(MSG_$*)" $(MODEL_OUT)/message_no_$*.log; then \
+	  echo "home rule $*: needed, trace in $(MODEL_OUT)/message_no_$*.log"; \
+	else \
+	  echo "home rule $*: FAILED, the crossing was not reached"; exit 1; \
+	fi
 
 clean:
 	rm -rf $(MODEL_OUT)

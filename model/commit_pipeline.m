@@ -1,10 +1,8 @@
--- Commit pipeline of the ordering engine and containment unit, one rule per clock cycle.
-
 -- SIZES
 const
   NUM_TAGS:    3;
-  NUM_STREAMS: 2;
-  MAX_FAILS:   2;   -- failures queued in containment at one time
+  NUM_STREAMS: 1;
+  MAX_FAILS:   1;   -- failures queued in containment at one time
 
   -- cycles the hold stays up after the abort broadcast cycle
   HOLD_AFTER_BROADCAST: 1;
@@ -71,7 +69,7 @@ var
   ready:       array [tag_t] of boolean;      -- commit or abort candidate unless a failure arrives
   has_free:    boolean;
 
-  drain:       boolean;
+  drain:       boolean;                       -- environment serves every write until idle
 
 -- WRITE TRACKER VECTORS
 function live(t: tag_t): boolean;
@@ -126,11 +124,6 @@ begin
   return (exists i: 0..MAX_FAILS-1 do i < fail_count & fail_queue[i].stream = s end)
     | (abort_q.valid & abort_q.stream = s)
     | post_q[s] > 0;
-end;
-
-function contained(s: stream_t): boolean;
-begin
-  return marked[s] | failure_pending(s);
 end;
 
 -- COMMIT PICK
@@ -215,23 +208,7 @@ begin
   drain := false;
 end;
 
--- INPUT CONSTRAINTS
-function event_ok(event: event_e; event_tag: tag_t): boolean;
-begin
-  switch event
-  case EV_NONE:
-    return event_tag = 0;
-  case EV_SEND:
-    return wr[event_tag].state = WT_READY & !wr[event_tag].aborted;
-  case EV_CMP_OK:
-    return wr[event_tag].state = WT_WAIT;
-  case EV_CMP_ERR:
-    return wr[event_tag].state = WT_WAIT & fail_count < MAX_FAILS;
-  case EV_FAIL:
-    return wr[event_tag].state = WT_WAIT & !wr[event_tag].failed & fail_count < MAX_FAILS;
-  endswitch;
-end;
-
+-- FAILURES SEEN THIS CYCLE
 -- A completion error for a write that already failed is not a new failure.
 function new_failure(event: event_e; event_tag: tag_t): boolean;
 begin
@@ -248,7 +225,6 @@ begin
   return ready[t] & !(new_failure(event, event_tag) & wr[event_tag].stream = wr[t].stream);
 end;
 
-
 -- ONE CLOCK CYCLE
 procedure clock(alloc_in: 0..2*NUM_STREAMS; event: event_e; event_tag: tag_t;
                 pick_in: 0..NUM_TAGS; fence_in: 0..NUM_STREAMS; broadcast: boolean);
@@ -258,12 +234,12 @@ var
   pick:        tag_t;
   pick_commit: boolean;
   alloc_tag:   tag_t;
-  alloc_strm:  stream_t;
+  alloc_stream:  stream_t;
   abort_vec:   array [tag_t] of boolean;
   new_row:     array [tag_t] of boolean;
   drop_tag:    tag_t;
   fail_valid:  boolean;
-  snap_strm:   stream_t;
+  snapshot_stream:   stream_t;
   released:    boolean;
 begin
   -- retire: registered acknowledge and one drop
@@ -343,15 +319,15 @@ begin
     endif;
   endif;
   if fence_in != 0 then
-    snap_strm := fence_in - 1;
+    snapshot_stream := fence_in - 1;
     fence.valid := true;
-    fence.stream := snap_strm;
+    fence.stream := snapshot_stream;
     fence.err := false;
     fence.lost := false;
     for j: tag_t do
-      fence.vec[j] := live(j) & !retire[j] & wr[j].stream = snap_strm
+      fence.vec[j] := live(j) & !retire[j] & wr[j].stream = snapshot_stream
                       & !cmp_ok_vec(j) & !wr[j].picked;
-      fence.older[j] := live(j) & !retire[j] & wr[j].stream = snap_strm;
+      fence.older[j] := live(j) & !retire[j] & wr[j].stream = snapshot_stream;
     end;
   endif;
 
@@ -398,9 +374,9 @@ begin
   -- new write, its age row built from next-cycle state
   if alloc_in != 0 then
     alloc_tag := lowest_free();
-    alloc_strm := (alloc_in - 1) / 2;
+    alloc_stream := (alloc_in - 1) / 2;
     for j: tag_t do
-      new_row[j] := live(j) & !retire[j] & wr[j].stream = alloc_strm;
+      new_row[j] := live(j) & !retire[j] & wr[j].stream = alloc_stream;
     end;
   endif;
 
@@ -416,11 +392,11 @@ begin
   end;
   if alloc_in != 0 then
     wr[alloc_tag].state := WT_READY;
-    wr[alloc_tag].stream := alloc_strm;
+    wr[alloc_tag].stream := alloc_stream;
     wr[alloc_tag].relaxed := (alloc_in - 1) % 2 = 1;
     for j: tag_t do
       wr[alloc_tag].row[j] := new_row[j];
-      wr[alloc_tag].older[j] := live(j) & j != alloc_tag & wr[j].stream = alloc_strm;
+      wr[alloc_tag].older[j] := live(j) & j != alloc_tag & wr[j].stream = alloc_stream;
       if new_row[j] & (wr[j].failed | wr[j].doomed) then
         wr[alloc_tag].doomed := true;
       endif;

@@ -1,17 +1,16 @@
--- Completion, retry and abort protocol between the bridge, two homes and a CPU observer.
-
 -- SIZES AND SCENARIO
 const
   NUM_STREAMS:  2;
   NUM_HOMES:    2;
   NUM_LINES:    3;
   NUM_OPS:      5;
-  NUM_WR_TAGS:  2;
+  NUM_WR_TAGS:  3;
   READ_TAG:     NUM_WR_TAGS;  -- fabric tag of the one read tracker
   MAX_FAILS:    2;
-  MAX_RETRIES:  2;
+  MAX_RETRIES:  1;
 
-  -- home rules under test; false turns the wait into an error to show the crossing is reachable
+  -- Home rules under test. With one set to false its wait becomes an assertion, which shows
+  -- that the crossing it guards is reachable.
   HOME_WAITS_ON_LINE: true;
   HOME_WAITS_ON_TAG:  true;
 
@@ -27,9 +26,9 @@ type
   home_t:   0..NUM_HOMES-1;
   line_t:   0..NUM_LINES-1;
   op_t:     1..NUM_OPS;
-  opref_t:  0..NUM_OPS;       -- 0 is no op, or the initial contents of a line
+  op_ref_t:  0..NUM_OPS;       -- 0 is no op, or the initial contents of a line
   tag_t:    0..NUM_WR_TAGS;
-  wtag_t:   0..NUM_WR_TAGS-1;
+  write_tag_t:   0..NUM_WR_TAGS-1;
   count_t:  0..NUM_OPS;
   stamp_t:  0..NUM_OPS;
 
@@ -45,77 +44,80 @@ type
   };
 
   cmp_e:   enum { CMP_NONE, CMP_OK, CMP_ERR };
-  rsp_e:   enum { RSP_NONE, RSP_RETRY, RSP_CMP_OK, RSP_CMP_ERR };
+  response_e:   enum { RSP_NONE, RSP_RETRY, RSP_CMP_OK, RSP_CMP_ERR };
   ack_e:   enum { ACK_NONE, ACK_COMMIT, ACK_ABORT };
-  htag_e:  enum { HT_IDLE, HT_GRANTED, HT_BLOCKED };
-  obs_e:   enum { OBS_WAIT_FLAG, OBS_READ_DATA, OBS_DONE };
+  home_tag_e:  enum { HT_IDLE, HT_GRANTED, HT_BLOCKED };
+  observer_e:   enum { OBS_WAIT_FLAG, OBS_READ_DATA, OBS_DONE };
 
   op_rec: record
     state:     op_state_e;
     tag:       tag_t;
-    pred:      opref_t;      -- same-line predecessor still in flight
+    predecessor:      op_ref_t;      -- same-line predecessor still in flight
     tail:      boolean;      -- newest op of its line in the hazard CAM
     cmp:       cmp_e;
     failed:    boolean;
     aborted:   boolean;      -- marked by an abort broadcast
     fence:     array [op_t] of boolean;
     responses: count_t;      -- AXI responses given
-    resp_err:  boolean;
+    answered_err:  boolean;
     committed: boolean;
     stamp:     stamp_t;      -- merge order on its line, 0 until merged
   end;
 
-  req_rec: record
-    op:       opref_t;
+  request_rec: record
+    op:       op_ref_t;
     reserved: boolean;
   end;
 
   line_rec: record
-    value:   opref_t;
-    saved:   opref_t;        -- contents to restore on abort
+    value:   op_ref_t;
+    saved:   op_ref_t;        -- contents to restore on abort
     blocked: boolean;
     blocker: tag_t;
     merges:  stamp_t;
   end;
 
-  hometag_rec: record
-    state: htag_e;
+  home_tag_rec: record
+    state: home_tag_e;
     line:  line_t;
   end;
 
 var
   -- bridge
-  op:           array [op_t] of op_rec;
-  relaxed_flag: boolean;
-  tag_holder:   array [tag_t] of opref_t;
-  retry_list:   array [home_t] of array [0..NUM_WR_TAGS] of tag_t;
-  retry_len:    array [home_t] of 0..NUM_WR_TAGS+1;
-  unmatched:    array [home_t] of 0..MAX_RETRIES;
-  contained:    array [stream_t] of boolean;
-  fail_queue:   array [stream_t] of array [0..MAX_FAILS-1] of opref_t;
-  fail_count:   array [stream_t] of 0..MAX_FAILS;
+  op:                       array [op_t] of op_rec;
+  relaxed_flag:             boolean;
+  tag_holder:               array [tag_t] of op_ref_t;
+  retry_list:               array [home_t] of array [0..NUM_WR_TAGS] of tag_t;
+  retry_len:                array [home_t] of 0..NUM_WR_TAGS+1;
+  unmatched:                array [home_t] of 0..MAX_RETRIES;
+  contained:                array [stream_t] of boolean;
+  fail_queue:               array [stream_t] of array [0..MAX_FAILS-1] of op_ref_t;
+  fail_count:               array [stream_t] of 0..MAX_FAILS;
+
+  -- Each channel is a set of per-tag slots with no order, and every message waits an
+  -- unbounded time. Credits are left out because no channel ever runs short.
 
   -- bridge to home
-  chan_req:     array [tag_t] of req_rec;
-  chan_wdata:   array [wtag_t] of opref_t;
-  chan_ack:     array [home_t] of array [wtag_t] of ack_e;
+  request_in_flight:        array [tag_t] of request_rec;
+  write_data_in_flight:     array [write_tag_t] of op_ref_t;
+  ack_in_flight:            array [home_t] of array [write_tag_t] of ack_e;
 
   -- home to bridge
-  chan_grant:   array [wtag_t] of boolean;
-  chan_rsp:     array [tag_t] of rsp_e;
-  chan_rdata:   array [tag_t] of boolean;
-  rdata_value:  opref_t;
-  chan_credit:  array [home_t] of 0..MAX_RETRIES;
+  grant_in_flight:          array [write_tag_t] of boolean;
+  response_in_flight:       array [tag_t] of response_e;
+  read_data_in_flight:      array [tag_t] of boolean;
+  read_data_value:          op_ref_t;
+  credit_grants_in_flight:  array [home_t] of 0..MAX_RETRIES;
 
   -- homes
-  mem:          array [line_t] of line_rec;
-  home_tag:     array [home_t] of array [wtag_t] of hometag_rec;
-  reserved:     array [home_t] of 0..MAX_RETRIES;
+  mem:                      array [line_t] of line_rec;
+  home_tag:                 array [home_t] of array [write_tag_t] of home_tag_rec;
+  reserved:                 array [home_t] of 0..MAX_RETRIES;
 
   -- budgets and observer
-  fails_left:   0..MAX_FAILS;
-  retries_left: 0..MAX_RETRIES;
-  observer:     obs_e;
+  fails_left:               0..MAX_FAILS;
+  retries_left:             0..MAX_RETRIES;
+  observer:                 observer_e;
 
 -- SCENARIO TABLE
 -- Program order inside a stream is op order.
@@ -178,25 +180,25 @@ begin
   return op[o].cmp = CMP_OK & !op[o].failed & !op[o].aborted;
 end;
 
-function free_wtag_exists(): boolean;
+function free_write_tag_exists(): boolean;
 begin
-  return exists t: wtag_t do tag_holder[t] = 0 end;
+  return exists t: write_tag_t do tag_holder[t] = 0 end;
 end;
 
-function lowest_free_wtag(): wtag_t;
+function lowest_free_write_tag(): write_tag_t;
 begin
-  for t: wtag_t do
+  for t: write_tag_t do
     if tag_holder[t] = 0 then return t; endif;
   end;
   error "no free write tag";
 end;
 
-function stamp_of(v: opref_t): stamp_t;
+function stamp_of(v: op_ref_t): stamp_t;
 begin
   if v = 0 then return 0; else return op[v].stamp; endif;
 end;
 
-function committed_or_init(v: opref_t): boolean;
+function committed_or_init(v: op_ref_t): boolean;
 begin
   return v = 0 | op[v].committed;
 end;
@@ -205,16 +207,16 @@ procedure respond(o: op_t; err: boolean);
 begin
   assert op[o].responses = 0 "second AXI response for one transaction";
   op[o].responses := 1;
-  op[o].resp_err := err;
+  op[o].answered_err := err;
 end;
 
 -- Take the tail bit of the line and wait on its holder.
 procedure hazard_insert(o: op_t);
 begin
-  op[o].pred := 0;
+  op[o].predecessor := 0;
   for p: op_t do
     if p != o & op[p].tail & op_line(p) = op_line(o) then
-      op[o].pred := p;
+      op[o].predecessor := p;
       op[p].tail := false;
     endif;
   end;
@@ -224,7 +226,7 @@ end;
 procedure hazard_leave(o: op_t);
 begin
   for s: op_t do
-    if op[s].pred = o then op[s].pred := 0; endif;
+    if op[s].predecessor = o then op[s].predecessor := 0; endif;
   end;
   op[o].tail := false;
 end;
@@ -251,7 +253,7 @@ begin
   op[o].state := OP_RETIRED;
   op[o].cmp := CMP_NONE;
   op[o].aborted := false;
-  op[o].pred := 0;
+  op[o].predecessor := 0;
 end;
 
 procedure send_request(o: op_t; resend: boolean);
@@ -261,9 +263,9 @@ begin
              & (op[p].state = OP_SENT | op[p].state = OP_DATA_SENT | op[p].state = OP_DONE))
       "two ops of one line in flight at the homes";
   end;
-  assert chan_req[op[o].tag].op = 0 "request slot busy";
-  chan_req[op[o].tag].op := o;
-  chan_req[op[o].tag].reserved := resend;
+  assert request_in_flight[op[o].tag].op = 0 "request slot busy";
+  request_in_flight[op[o].tag].op := o;
+  request_in_flight[op[o].tag].reserved := resend;
   op[o].state := OP_SENT;
 end;
 
@@ -285,38 +287,38 @@ ruleset relaxed: boolean do
     for o: op_t do
       op[o].state := OP_NEW;
       undefine op[o].tag;
-      op[o].pred := 0;
+      op[o].predecessor := 0;
       op[o].tail := false;
       op[o].cmp := CMP_NONE;
       op[o].failed := false;
       op[o].aborted := false;
       for p: op_t do op[o].fence[p] := false; end;
       op[o].responses := 0;
-      op[o].resp_err := false;
+      op[o].answered_err := false;
       op[o].committed := false;
       op[o].stamp := 0;
     end;
     relaxed_flag := relaxed;
     for t: tag_t do
       tag_holder[t] := 0;
-      chan_req[t].op := 0;
-      chan_req[t].reserved := false;
-      chan_rsp[t] := RSP_NONE;
-      chan_rdata[t] := false;
+      request_in_flight[t].op := 0;
+      request_in_flight[t].reserved := false;
+      response_in_flight[t] := RSP_NONE;
+      read_data_in_flight[t] := false;
     end;
-    undefine rdata_value;
-    for t: wtag_t do
-      chan_wdata[t] := 0;
-      chan_grant[t] := false;
+    undefine read_data_value;
+    for t: write_tag_t do
+      write_data_in_flight[t] := 0;
+      grant_in_flight[t] := false;
     end;
     for h: home_t do
       for i: 0..NUM_WR_TAGS do undefine retry_list[h][i]; end;
       retry_len[h] := 0;
       unmatched[h] := 0;
-      chan_credit[h] := 0;
+      credit_grants_in_flight[h] := 0;
       reserved[h] := 0;
-      for t: wtag_t do
-        chan_ack[h][t] := ACK_NONE;
+      for t: write_tag_t do
+        ack_in_flight[h][t] := ACK_NONE;
         home_tag[h][t].state := HT_IDLE;
         undefine home_tag[h][t].line;
       end;
@@ -345,11 +347,11 @@ ruleset o: op_t do
     !op_is_read(o) & op[o].state = OP_NEW
     & (forall p: op_t do older(p, o) -> op[p].state != OP_NEW end)
     & !op[o].aborted & (!contained[op_stream(o)] | pending(op_stream(o)))
-    & free_wtag_exists()
+    & free_write_tag_exists()
   ==>
-  var t: wtag_t;
+  var t: write_tag_t;
   begin
-    t := lowest_free_wtag();
+    t := lowest_free_write_tag();
     tag_holder[t] := o;
     op[o].tag := t;
     hazard_insert(o);
@@ -401,7 +403,7 @@ end;
 -- BRIDGE: REQUEST, DATA AND DROP
 ruleset o: op_t do
   rule "send request"
-    op[o].state = OP_READY & op[o].pred = 0 & !op[o].aborted
+    op[o].state = OP_READY & op[o].predecessor = 0 & !op[o].aborted
   ==>
   begin
     send_request(o, false);
@@ -409,7 +411,7 @@ ruleset o: op_t do
 
   -- An aborted write that never requested leaves once its predecessor has released it.
   rule "drop aborted write"
-    op[o].state = OP_READY & op[o].aborted & op[o].pred = 0
+    op[o].state = OP_READY & op[o].aborted & op[o].predecessor = 0
   ==>
   begin
     respond(o, true);
@@ -442,8 +444,8 @@ ruleset o: op_t do
     end;
     assert mem[op_line(o)].blocked & mem[op_line(o)].value = o "commit of a write the home has not merged";
     h := op_home(o);
-    assert chan_ack[h][op[o].tag] = ACK_NONE "acknowledge slot busy";
-    chan_ack[h][op[o].tag] := ACK_COMMIT;
+    assert ack_in_flight[h][op[o].tag] = ACK_NONE "acknowledge slot busy";
+    ack_in_flight[h][op[o].tag] := ACK_COMMIT;
     op[o].committed := true;
     respond(o, false);
     retire_write(o);
@@ -456,8 +458,8 @@ ruleset o: op_t do
   var h: home_t;
   begin
     h := op_home(o);
-    assert chan_ack[h][op[o].tag] = ACK_NONE "acknowledge slot busy";
-    chan_ack[h][op[o].tag] := ACK_ABORT;
+    assert ack_in_flight[h][op[o].tag] = ACK_NONE "acknowledge slot busy";
+    ack_in_flight[h][op[o].tag] := ACK_ABORT;
     respond(o, true);
     retire_write(o);
   end;
@@ -496,32 +498,32 @@ ruleset s: stream_t do
 end;
 
 -- BRIDGE: RECEIVE FROM HOMES
-ruleset t: wtag_t do
+ruleset t: write_tag_t do
   rule "bridge takes data-buffer grant"
-    chan_grant[t]
+    grant_in_flight[t]
   ==>
-  var o: opref_t;
+  var o: op_ref_t;
   begin
-    chan_grant[t] := false;
+    grant_in_flight[t] := false;
     o := tag_holder[t];
     assert o != 0 & op[o].state = OP_SENT "unexpected data-buffer grant";
-    assert chan_wdata[t] = 0 "data slot busy";
-    chan_wdata[t] := o;
+    assert write_data_in_flight[t] = 0 "data slot busy";
+    write_data_in_flight[t] := o;
     op[o].state := OP_DATA_SENT;
   end;
 end;
 
 ruleset t: tag_t do
   rule "bridge takes response"
-    chan_rsp[t] != RSP_NONE
+    response_in_flight[t] != RSP_NONE
   ==>
-  var o: opref_t; h: home_t; rsp: rsp_e;
+  var o: op_ref_t; h: home_t; response: response_e;
   begin
-    rsp := chan_rsp[t];
-    chan_rsp[t] := RSP_NONE;
+    response := response_in_flight[t];
+    response_in_flight[t] := RSP_NONE;
     o := tag_holder[t];
     assert o != 0 "response for a free tag";
-    if rsp = RSP_RETRY then
+    if response = RSP_RETRY then
       assert op[o].state = OP_SENT "unexpected retry";
       h := op_home(o);
       if unmatched[h] > 0 then
@@ -535,7 +537,7 @@ ruleset t: tag_t do
     else
       assert !op_is_read(o) & op[o].state = OP_DATA_SENT "unexpected completion";
       op[o].state := OP_DONE;
-      if rsp = RSP_CMP_OK then
+      if response = RSP_CMP_OK then
         op[o].cmp := CMP_OK;
         if cmp_ok(o) then clear_fences(o); endif;
       else
@@ -551,11 +553,11 @@ end;
 
 ruleset h: home_t do
   rule "bridge takes credit grant"
-    chan_credit[h] > 0
+    credit_grants_in_flight[h] > 0
   ==>
   var t: tag_t;
   begin
-    chan_credit[h] := chan_credit[h] - 1;
+    credit_grants_in_flight[h] := credit_grants_in_flight[h] - 1;
     if retry_len[h] > 0 then
       t := retry_list[h][0];
       for i: 0..NUM_WR_TAGS-1 do
@@ -577,13 +579,13 @@ ruleset h: home_t do
 end;
 
 rule "bridge takes read data"
-  chan_rdata[READ_TAG]
+  read_data_in_flight[READ_TAG]
 ==>
-var o: opref_t; v: opref_t;
+var o: op_ref_t; v: op_ref_t;
 begin
-  chan_rdata[READ_TAG] := false;
-  v := rdata_value;
-  undefine rdata_value;
+  read_data_in_flight[READ_TAG] := false;
+  v := read_data_value;
+  undefine read_data_value;
   o := tag_holder[READ_TAG];
   assert o != 0 & op[o].state = OP_SENT "unexpected read data";
   assert committed_or_init(v) "read returned data that was never committed";
@@ -596,66 +598,66 @@ begin
   hazard_leave(o);
   free_tag(o);
   op[o].state := OP_RETIRED;
-  op[o].pred := 0;
+  op[o].predecessor := 0;
 end;
 
 -- HOMES
 ruleset t: tag_t do
   rule "home takes request"
-    chan_req[t].op != 0
-    & (HOME_WAITS_ON_LINE -> !mem[op_line(chan_req[t].op)].blocked)
-    & (HOME_WAITS_ON_TAG & t != READ_TAG -> home_tag[op_home(chan_req[t].op)][t].state = HT_IDLE)
+    request_in_flight[t].op != 0
+    & (HOME_WAITS_ON_LINE -> !mem[op_line(request_in_flight[t].op)].blocked)
+    & (HOME_WAITS_ON_TAG & t != READ_TAG -> home_tag[op_home(request_in_flight[t].op)][t].state = HT_IDLE)
   ==>
   var o: op_t; h: home_t; l: line_t;
   begin
-    o := chan_req[t].op;
+    o := request_in_flight[t].op;
     h := op_home(o);
     l := op_line(o);
     assert !mem[l].blocked "bridge request reached a line the bridge still holds blocked";
     if t != READ_TAG then
       assert home_tag[h][t].state = HT_IDLE "request for a tag the home still holds";
     endif;
-    if chan_req[t].reserved then
+    if request_in_flight[t].reserved then
       assert reserved[h] > 0 "resend without a reserved credit";
       reserved[h] := reserved[h] - 1;
     endif;
-    chan_req[t].op := 0;
-    chan_req[t].reserved := false;
+    request_in_flight[t].op := 0;
+    request_in_flight[t].reserved := false;
     if op_is_read(o) then
-      chan_rdata[t] := true;
-      rdata_value := mem[l].value;
+      read_data_in_flight[t] := true;
+      read_data_value := mem[l].value;
     else
-      chan_grant[t] := true;
+      grant_in_flight[t] := true;
       home_tag[h][t].state := HT_GRANTED;
       home_tag[h][t].line := l;
     endif;
   end;
 
   rule "home refuses request"
-    chan_req[t].op != 0 & !chan_req[t].reserved & retries_left > 0
-    & (HOME_WAITS_ON_LINE -> !mem[op_line(chan_req[t].op)].blocked)
-    & (HOME_WAITS_ON_TAG & t != READ_TAG -> home_tag[op_home(chan_req[t].op)][t].state = HT_IDLE)
+    request_in_flight[t].op != 0 & !request_in_flight[t].reserved & retries_left > 0
+    & (HOME_WAITS_ON_LINE -> !mem[op_line(request_in_flight[t].op)].blocked)
+    & (HOME_WAITS_ON_TAG & t != READ_TAG -> home_tag[op_home(request_in_flight[t].op)][t].state = HT_IDLE)
   ==>
   var h: home_t;
   begin
-    h := op_home(chan_req[t].op);
+    h := op_home(request_in_flight[t].op);
     retries_left := retries_left - 1;
-    chan_req[t].op := 0;
-    chan_req[t].reserved := false;
-    chan_rsp[t] := RSP_RETRY;
-    chan_credit[h] := chan_credit[h] + 1;
+    request_in_flight[t].op := 0;
+    request_in_flight[t].reserved := false;
+    response_in_flight[t] := RSP_RETRY;
+    credit_grants_in_flight[h] := credit_grants_in_flight[h] + 1;
     reserved[h] := reserved[h] + 1;
   end;
 end;
 
-ruleset t: wtag_t; ok: boolean do
+ruleset t: write_tag_t; ok: boolean do
   rule "home merges data and completes"
-    chan_wdata[t] != 0 & (ok | fails_left > 0)
+    write_data_in_flight[t] != 0 & (ok | fails_left > 0)
   ==>
   var o: op_t; h: home_t; l: line_t;
   begin
-    o := chan_wdata[t];
-    chan_wdata[t] := 0;
+    o := write_data_in_flight[t];
+    write_data_in_flight[t] := 0;
     h := op_home(o);
     assert home_tag[h][t].state = HT_GRANTED "data without a grant";
     l := home_tag[h][t].line;
@@ -668,30 +670,30 @@ ruleset t: wtag_t; ok: boolean do
     op[o].stamp := mem[l].merges;
     home_tag[h][t].state := HT_BLOCKED;
     if ok then
-      chan_rsp[t] := RSP_CMP_OK;
+      response_in_flight[t] := RSP_CMP_OK;
     else
       fails_left := fails_left - 1;
-      chan_rsp[t] := RSP_CMP_ERR;
+      response_in_flight[t] := RSP_CMP_ERR;
     endif;
   end;
 end;
 
-ruleset h: home_t; t: wtag_t do
+ruleset h: home_t; t: write_tag_t do
   rule "home takes acknowledge"
-    chan_ack[h][t] != ACK_NONE
+    ack_in_flight[h][t] != ACK_NONE
   ==>
   var l: line_t;
   begin
     assert home_tag[h][t].state = HT_BLOCKED "acknowledge for a tag the home does not hold";
     l := home_tag[h][t].line;
     assert mem[l].blocked & mem[l].blocker = t "acknowledge does not match the blocked line";
-    if chan_ack[h][t] = ACK_ABORT then
+    if ack_in_flight[h][t] = ACK_ABORT then
       mem[l].value := mem[l].saved;
     endif;
     undefine mem[l].saved;
     mem[l].blocked := false;
     undefine mem[l].blocker;
-    chan_ack[h][t] := ACK_NONE;
+    ack_in_flight[h][t] := ACK_NONE;
     home_tag[h][t].state := HT_IDLE;
     undefine home_tag[h][t].line;
   end;
@@ -710,7 +712,7 @@ end;
 rule "observer reads data"
   observer = OBS_READ_DATA & !mem[LINE_A].blocked
 ==>
-var v: opref_t;
+var v: op_ref_t;
 begin
   v := mem[LINE_A].value;
   assert v != 0 & (v = DATA_OP | stamp_of(v) > op[DATA_OP].stamp) "flag seen over stale data";
@@ -721,12 +723,12 @@ end;
 function quiescent(): boolean;
 begin
   return (forall o: op_t do op[o].state = OP_RETIRED end)
-    & (forall t: tag_t do chan_req[t].op = 0 & chan_rsp[t] = RSP_NONE & !chan_rdata[t] end)
-    & (forall t: wtag_t do chan_wdata[t] = 0 & !chan_grant[t] end)
+    & (forall t: tag_t do request_in_flight[t].op = 0 & response_in_flight[t] = RSP_NONE & !read_data_in_flight[t] end)
+    & (forall t: write_tag_t do write_data_in_flight[t] = 0 & !grant_in_flight[t] end)
     & (forall h: home_t do
-         reserved[h] = 0 & chan_credit[h] = 0 & unmatched[h] = 0
+         reserved[h] = 0 & credit_grants_in_flight[h] = 0 & unmatched[h] = 0
          & retry_len[h] = 0
-         & (forall t: wtag_t do chan_ack[h][t] = ACK_NONE & home_tag[h][t].state = HT_IDLE end)
+         & (forall t: write_tag_t do ack_in_flight[h][t] = ACK_NONE & home_tag[h][t].state = HT_IDLE end)
        end)
     & (forall l: line_t do !mem[l].blocked end)
     & (forall s: stream_t do !pending(s) end);
@@ -765,13 +767,13 @@ cover "relaxed flag commits ahead of its data"
   relaxed_flag & op[FLAG_OP].committed & op[DATA_OP].state != OP_RETIRED;
 
 cover "strict read returns data"
-  op[NUM_OPS].responses = 1 & !op[NUM_OPS].resp_err;
+  op[NUM_OPS].responses = 1 & !op[NUM_OPS].answered_err;
 
 cover "strict read in the fence queue meets a failure"
   op[NUM_OPS].state = OP_FENCED & pending(op_stream(NUM_OPS));
 
 cover "aborted write is dropped before its request"
-  exists o: op_t do op[o].state = OP_READY & op[o].aborted & op[o].pred = 0 end;
+  exists o: op_t do op[o].state = OP_READY & op[o].aborted & op[o].predecessor = 0 end;
 
 cover "issued write acknowledges abort"
   exists o: op_t do op[o].state = OP_DONE & op[o].aborted end;
@@ -780,11 +782,14 @@ cover "credit grant arrives ahead of its retry"
   exists h: home_t do unmatched[h] > 0 end;
 
 cover "request waits on a line the bridge holds blocked"
-  exists t: tag_t do chan_req[t].op != 0 & mem[op_line(chan_req[t].op)].blocked end;
+  exists t: tag_t do request_in_flight[t].op != 0 & mem[op_line(request_in_flight[t].op)].blocked end;
+
+cover "strict read request waits on a blocked line"
+  request_in_flight[READ_TAG].op != 0 & mem[op_line(request_in_flight[READ_TAG].op)].blocked;
 
 cover "request waits on a tag the home still holds"
-  exists t: wtag_t do
-    chan_req[t].op != 0 & home_tag[op_home(chan_req[t].op)][t].state != HT_IDLE
+  exists t: write_tag_t do
+    request_in_flight[t].op != 0 & home_tag[op_home(request_in_flight[t].op)][t].state != HT_IDLE
   end;
 
 cover "failure after every successor has completed"

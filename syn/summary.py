@@ -16,7 +16,7 @@ CORNERS = ["WC", "BC"]
 SLACKS = ["setup_wns", "setup_tns", "hold_wns", "hold_tns"]
 REQUIRED = ["period_ps", "cells", "area_um2", "flops", "latches"] + [
     f"{slack} {corner}" for corner in CORNERS for slack in SLACKS
-] + ["setup_failing_endpoints WC"]
+] + ["setup_failing_endpoints WC", "hold_failing_endpoints BC"]
 STEP_LOGS = ["1_1_yosys_canonicalize.log", "1_2_yosys.log", "1_synth.log"]
 
 # OpenSTA gives 1e30 when nothing is constrained, which counts as no figure.
@@ -117,11 +117,15 @@ def main():
         print(f"{corner:8}" + "".join(
             f"{float(value) / 1000:{width}.3f}" for value, width in zip(row, [12, 14, 12, 14])))
 
-    failing_file = reports / "failing_setup_WC.txt"
-    if failing_file.exists():
+    for kind, corner in [("setup", "WC"), ("hold", "BC")]:
+        failing_file = reports / f"failing_{kind}_{corner}.txt"
+        if not failing_file.exists():
+            missing.append(failing_file.name)
+            continue
         units = Counter(unit_of(line.split()[5]) for line in failing_file.read_text().splitlines()
                         if len(line.split()) == 6)
-        print(f"failing setup endpoints at WC: {values.get('setup_failing_endpoints WC', '?')}")
+        print(f"failing {kind} endpoints at {corner}: "
+              f"{values.get(f'{kind}_failing_endpoints {corner}', '?')}")
         for unit, count in units.most_common():
             print(f"  {unit:16}{count}")
 

@@ -55,7 +55,7 @@ foreach scene $::env(CORNERS) {
   puts $summary "hold_tns $scene [ps [sta::total_negative_slack -min -scene $scene]]"
 
   report_checks -scenes $scene -path_delay max -group_path_count 20 -sort_by_slack \
-    -fields {fanout slew capacitance} > $reports/timing_setup_$scene.rpt
+    -fields {fanout slew capacitance net} > $reports/timing_setup_$scene.rpt
   report_checks -scenes $scene -path_delay min -group_path_count 20 -sort_by_slack \
     > $reports/timing_hold_$scene.rpt
 }
@@ -71,13 +71,15 @@ foreach {kind delay scene count} {setup max WC 10 hold min BC 10} {
 }
 
 # FAILING ENDPOINTS
-set failing [find_timing_paths -scenes WC -path_delay max -group_path_count 100000 \
-  -endpoint_path_count 1 -slack_max 0]
-set failing_list [open $reports/failing_setup_WC.txt w]
-foreach path_end $failing {
-  puts $failing_list [endpoint_line setup WC $path_end]
+foreach {kind delay scene} {setup max WC hold min BC} {
+  set failing [find_timing_paths -scenes $scene -path_delay $delay -group_path_count 100000 \
+    -endpoint_path_count 1 -slack_max 0]
+  set failing_list [open $reports/failing_${kind}_$scene.txt w]
+  foreach path_end $failing {
+    puts $failing_list [endpoint_line $kind $scene $path_end]
+  }
+  close $failing_list
+  puts $summary "${kind}_failing_endpoints $scene [llength $failing]"
 }
-close $failing_list
-puts $summary "setup_failing_endpoints WC [llength $failing]"
 
 close $summary

@@ -14,7 +14,7 @@ class mkc_tb_config;
   int    seed            = 1;
   int    num_bursts      = 600;
   int    watchdog_cycles = 20000;
-  int    max_cycles      = 2000000;
+  int    max_cycles      = 200000;
   int    verbose         = 0;
   int    trace_from      = -1;
   int    trace_to        = -1;
@@ -141,6 +141,9 @@ class mkc_tb_config;
     void'($value$plusargs("poison=%d", poison_percent));
     void'($value$plusargs("reads=%d", read_percent));
     void'($value$plusargs("ids=%d", num_ids));
+
+    // Held-back responses are silent on purpose, so the watchdog waits them out.
+    if (late_permille > 0 && watchdog_cycles <= late_cycles) watchdog_cycles = late_cycles + 20000;
   endfunction
 
 endclass

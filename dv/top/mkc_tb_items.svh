@@ -45,7 +45,6 @@ class mkc_tb_line_op;
   line_data_t    rdata        = '0;
   line_mask_t    rmask        = '0;  // rows seen on R so far
   bit            rerror;           // a beat came back SLVERR
-  bit            rokay;            // a beat came back OKAY
   int            row_status[2];    // as sent by the home
   line_poison_t  row_poison   = '0;
   line_data_t    row_data     = '0;
@@ -97,7 +96,6 @@ class mkc_tb_burst;
   int              w_beats_done;
   bit              late_mode;
   int              lines_open_before;  // write lines open when the AW was accepted
-  bit              late_mode_any;      // mode changed too close to acceptance to tell
   bit              no_fabric;          // answered without the fabric
   bit              no_fabric_maybe;    // accepted inside a failure window
   int              r_beats_done;
@@ -173,7 +171,7 @@ class mkc_tb_burst;
     end
   endfunction
 
-  // Merge the W beats into the line ops: later beats win, poison follows the strobed chunks.
+  // Later beats win, and poison follows the chunks a beat strobes.
   function void merge_write_data(int row_bytes);
     int chunks_per_row = row_bytes / 8;
     for (int beat = 0; beat <= len; beat++) begin
@@ -198,7 +196,7 @@ function int mkc_tb_line_op::burst_uid();
   return (burst == null) ? -1 : burst.uid;
 endfunction
 
-// One committed state of a line at the home
+// A committed state of a line at the home
 class mkc_tb_version;
   int            index;
   line_data_t    data;

@@ -34,7 +34,7 @@ class mkc_tb_memory;
     return lines[line_addr].blocked;
   endfunction
 
-  // Completion: merge and block until the acknowledge
+  // Completion merges and blocks until the acknowledge
   function void merge(longint line_addr, line_data_t data, line_mask_t mask, int tag);
     mkc_tb_line_state state = get(line_addr);
     state.saved = state.data;

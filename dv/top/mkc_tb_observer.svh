@@ -1,4 +1,3 @@
-// CPU side: polls flag lines at the home and checks the data behind every flag it sees.
 class mkc_tb_observer;
   mkc_tb_config cfg;
   mkc_tb_memory memory;

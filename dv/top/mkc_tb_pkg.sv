@@ -1,3 +1,4 @@
+// Reference model, home, CPU observer and traffic of the top-level testbench.
 package mkc_tb_pkg;
   import mkc_pkg::*;
 
@@ -14,9 +15,16 @@ package mkc_tb_pkg;
   string  mkc_tb_first_error = "";
   int     mkc_tb_error_limit = 20;
 
+  function automatic string first_line(string text);
+    for (int position = 0; position < text.len(); position++) begin
+      if (text[position] == "\n") return text.substr(0, position - 1);
+    end
+    return text;
+  endfunction
+
   function automatic void mkc_tb_error(string message);
     mkc_tb_errors++;
-    if (mkc_tb_first_error == "") mkc_tb_first_error = message;
+    if (mkc_tb_first_error == "") mkc_tb_first_error = first_line(message);
     if (mkc_tb_errors <= mkc_tb_error_limit) begin
       $display("ERROR: cycle %0d: %s", mkc_tb_cycle, message);
     end
@@ -40,6 +48,13 @@ package mkc_tb_pkg;
   function automatic bit mkc_tb_percent(int percent);
     if (percent <= 0) return 0;
     return $urandom_range(99) < percent;
+  endfunction
+
+  // Slice of a line: the fourteen 3-bit groups of the 42-bit line address XORed, then masked.
+  function automatic int mkc_tb_slice(longint line_addr, int num_slices);
+    int fold = 0;
+    for (int group = 0; group < 14; group++) fold ^= int'((line_addr >> (3 * group)) & 7);
+    return fold & (num_slices - 1);
   endfunction
 
   function automatic line_data_t mkc_tb_random_line();

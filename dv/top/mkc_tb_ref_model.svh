@@ -16,6 +16,15 @@ class mkc_tb_setting;
   int     value;
 endclass
 
+class mkc_tb_flit_note;
+  int         tag;
+  int         op_uid;
+  longint     req_cycle;
+  int         row;
+  longint     cycle;
+  line_data_t data;
+endclass
+
 class mkc_tb_request;
   int           tag;
   bit           is_write;
@@ -52,7 +61,7 @@ class mkc_tb_ref_model;
   mkc_tb_request requests[int];                   // by tag, from first request to leaving
   mkc_tb_line_op tag_op[int];
   int            line_owner[longint];             // tag in flight on the line
-  string         line_history[longint][$];        // fabric reads of a line, for reports
+  mkc_tb_flit_note line_history[longint][$];      // last read flits of a line, for reports
   longint        line_free_cycle[longint];        // next request allowed from this cycle
 
   // options
@@ -99,6 +108,7 @@ class mkc_tb_ref_model;
     tag_op.delete();
     line_owner.delete();
     line_free_cycle.delete();
+    line_history.delete();
   endfunction
 
   // REGISTER SHADOW
@@ -368,7 +378,6 @@ class mkc_tb_ref_model;
       op.rerror = 1;
       check_error_beat(burst, op, row, data, user, all_ones);
     end else if (resp == AXI_RESP_OKAY) begin
-      op.rokay = 1;
       if (burst.no_fabric) begin
         mkc_tb_error($sformatf("R OKAY for %s, answered without the fabric", burst.describe()));
       end
@@ -474,7 +483,11 @@ class mkc_tb_ref_model;
         mkc_tb_error($sformatf("RDATA of %s differs from the data the home sent (tag %0d, rows %b, %s)\n  seen %h\n  sent %h",
                                op.describe(), op.tag, op.rmask[0] + 2 * op.rmask[LINE_BYTES - 1],
                                op.burst.describe(), op.rdata, op.row_data));
-        foreach (line_history[op.line_addr][position]) $display("    %s", line_history[op.line_addr][position]);
+        foreach (line_history[op.line_addr][position]) begin
+          mkc_tb_flit_note note = line_history[op.line_addr][position];
+          $display("    tag %0d (op %0d) requested %0d, row %0d at the port in cycle %0d: %h", note.tag,
+                   note.op_uid, note.req_cycle, note.row, note.cycle, note.data);
+        end
         return;
       end
     end
@@ -492,7 +505,7 @@ class mkc_tb_ref_model;
     int            tag  = int'(req.tag);
     longint        line = longint'(req.line_addr);
     mkc_tb_request request;
-    int            expected_slice = int'(mkc_slice_hash(req.line_addr, cfg.num_slices));
+    int            expected_slice = mkc_tb_slice(line, cfg.num_slices);
 
     if (int'(req.slice) != expected_slice) begin
       mkc_tb_error($sformatf("request tag %0d line 0x%0h went to slice %0d, the hash gives %0d",
@@ -819,9 +832,17 @@ class mkc_tb_ref_model;
       return;
     end
     op = tag_op[tag];
-    line_history[op.line_addr].push_back($sformatf("tag %0d (op %0d) requested %0d, row %0d sent for cycle %0d: %h",
-                                                   tag, op.uid, op.req_cycle, row, cycle, data));
-    if (line_history[op.line_addr].size() > 8) void'(line_history[op.line_addr].pop_front());
+    begin
+      mkc_tb_flit_note note = new();
+      note.tag       = tag;
+      note.op_uid    = op.uid;
+      note.req_cycle = op.req_cycle;
+      note.row       = row;
+      note.cycle     = cycle;
+      note.data      = data;
+      line_history[op.line_addr].push_back(note);
+      if (line_history[op.line_addr].size() > 8) void'(line_history[op.line_addr].pop_front());
+    end
     op.rows_from_home[row] = 1'b1;
     op.row_status[row]     = status;
     for (int chunk = 0; chunk < chunks; chunk++) op.row_poison[row * chunks + chunk] = poison[chunk];
@@ -917,7 +938,15 @@ class mkc_tb_ref_model;
     end
   endfunction
 
+  // Early B can come long before the lines are sent, so accepted write lines that must still
+  // reach the fabric count too.
   function bit quiet();
-    return bursts_open == 0 && tag_op.size() == 0 && requests.size() == 0;
+    if (bursts_open != 0 || tag_op.size() != 0 || requests.size() != 0) return 0;
+    for (int stream = 0; stream < MAX_STREAMS; stream++) begin
+      foreach (stream_writes[stream][position]) begin
+        if (stream_writes[stream][position].ack_cycle < 0 && !stream_writes[stream][position].may_drop) return 0;
+      end
+    end
+    return 1;
   endfunction
 endclass

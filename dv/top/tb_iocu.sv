@@ -1,3 +1,4 @@
+// Bridge testbench with AXI and APB masters, a sliced home and the reference model.
 `timescale 1ns / 1ps
 
 module tb_iocu
@@ -574,6 +575,18 @@ module tb_iocu
     $finish;
   endfunction
 
+  // The worked examples of the slice hash, for 8 and 4 slices.
+  function automatic void check_slice_examples();
+    longint addresses[3] = '{48'h40, 48'h1C0, 48'h1234_5678_9ABC};
+    int     folds[3]     = '{1, 7, 6};
+    foreach (addresses[index]) begin
+      if (mkc_tb_slice(addresses[index] >> OFFSET_W, 8) != folds[index] ||
+          mkc_tb_slice(addresses[index] >> OFFSET_W, 4) != (folds[index] & 3)) begin
+        mkc_tb_error($sformatf("slice hash of 0x%0h is not %0d", addresses[index], folds[index]));
+      end
+    end
+  endfunction
+
   `include "tb_iocu_tests.svh"
 
   initial begin
@@ -588,6 +601,7 @@ module tb_iocu
     configure_test();
     cfg.read_plusargs();
     traffic   = new(cfg, observer);
+    check_slice_examples();
     $display("NOTE: test %s seed %0d data %0d trackers %0d+%0d streams %0d slices %0d", cfg.test,
              cfg.seed, DATA_WIDTH, NUM_WR_TRACKERS, NUM_RD_TRACKERS, NUM_STREAMS, NUM_SLICES);
     engine_on = 1;

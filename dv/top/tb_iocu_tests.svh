@@ -4,6 +4,7 @@ function automatic void configure_test();
   case (cfg.test)
     "rand": begin
       cfg.w_early_percent = 10;
+      cfg.poison_percent  = 5;
     end
     "wr_throughput", "rd_throughput", "mixed_throughput": begin
       cfg.aw_valid_percent = 100;
@@ -47,6 +48,7 @@ function automatic void configure_test();
     end
     "same_line": begin
       cfg.num_ids        = 4;
+      cfg.poison_percent = 5;
       cfg.w_lag_max      = 16;
       cfg.set_wr_latency(10, 40);
       cfg.set_rd_latency(10, 40);
@@ -454,14 +456,10 @@ task automatic test_alloc_retire_race();
   traffic.max_burst_lines = 1;
   traffic.write_target    = cfg.num_bursts * 2;
   cfg.read_percent        = 0;
-  fork
-    begin
-      while (!traffic.done()) begin
-        wait_cycles(mkc_tb_range(10, 40));
-        traffic.ar_queue.push_back(traffic.make_full_read(0, traffic.data_line(0) + traffic.write_cursor - 1,
-                                                          1, 7, 0));
-      end
-    end
-  join
+  while (traffic.writes_made < traffic.write_target || traffic.aw_queue.size() > 0) begin
+    wait_cycles(mkc_tb_range(10, 40));
+    traffic.ar_queue.push_back(traffic.make_full_read(0, traffic.data_line(0) + traffic.write_cursor - 1,
+                                                      1, 7, 0));
+  end
   wait_quiet();
 endtask

@@ -6,7 +6,7 @@ module tb_frontend;
   parameter int unsigned NUM_WR_TRACKERS = 64;
   parameter int unsigned NUM_RD_TRACKERS = 96;
   parameter int unsigned NUM_STREAMS     = 32;
-  parameter int unsigned NUM_SLICES      = 8;   // accepted so that the shared configurations apply
+  parameter int unsigned NUM_SLICES      = 8;   // accepted so that the top-level configurations apply
 
   localparam int unsigned STRB_W    = DATA_WIDTH / 8;
   localparam int unsigned POISON_W  = DATA_WIDTH / 64;

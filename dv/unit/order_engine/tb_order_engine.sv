@@ -833,6 +833,54 @@ module tb_order_engine
     drain_model_errors();
   endtask
 
+  // RESET
+  int reset_cycles;     // cycles left in a reset asserted by the test
+
+  function automatic void quiet_inputs();
+    fe_all_wburst_alloc = '0;
+    fe_all_wr_alloc     = '0;
+    fe_all_rburst_alloc = '0;
+    fe_all_rd_alloc     = '0;
+    wt_oe_cmp_ok_vec    = '0;
+    wt_oe_abort_ack_vec = '0;
+    wt_oe_drop_retire   = '0;
+    rt_oe_release       = '0;
+    fp_oe_ack_credit_ok = 1'b0;
+    cu_oe_hold          = '0;
+    cu_all_abort        = '0;
+  endfunction
+
+  // The neighbours are reset with the engine, so every tracker and burst is forgotten.
+  function automatic void clear_state();
+    model = new(NW, NR);
+    for (int t = 0; t < NW; t++) begin
+      w_obj[t]  = null;
+      starve[t] = 0;
+    end
+    for (int t = 0; t < NR; t++) begin
+      r_obj[t]         = null;
+      r_busy[t]        = 0;
+      rb_index_used[t] = 0;
+    end
+    for (int s = 0; s < MAX_STREAMS; s++) contained[s] = 0;
+    wsplit_q.delete();
+    rstore.delete();
+    rsplit_q.delete();
+    fail_q.delete();
+    last_cmp_ok       = '0;
+    last_abort_ack    = '0;
+    last_hold         = '0;
+    last_credit       = 1'b0;
+    last_alloc_stream = -1;
+  endfunction
+
+  function automatic void check_quiet();
+    if (oe_all_ack_q.valid || oe_fe_rburst_release.valid || oe_cu_stream_busy != '0
+        || oe_wt_blocked != '0 || oe_rt_blocked != '0 || oe_wt_abort_vec != '0) begin
+      fail("engine output active during reset");
+    end
+  endfunction
+
   // CYCLE
   // Inputs are driven just after the clock edge and the outputs checked once they settle.
   event cycle_done;
@@ -843,12 +891,23 @@ module tb_order_engine
       @(posedge clk);
       #1;
       cycle++;
-      drive();
-      #1;
-      observe();
-      if (cycle - last_progress > 5000 && !idle()) begin
-        fail("no progress for 5000 cycles");
-        last_progress = cycle;
+      if (reset_cycles > 0) begin
+        rst_n = 1'b0;
+        clear_state();
+        quiet_inputs();
+        #1;
+        check_quiet();
+        reset_cycles--;
+        // released between edges, so the next cycle is the first one out of reset
+        if (reset_cycles == 0) rst_n = 1'b1;
+      end else begin
+        drive();
+        #1;
+        observe();
+        if (cycle - last_progress > 5000 && !idle()) begin
+          fail("no progress for 5000 cycles");
+          last_progress = cycle;
+        end
       end
       ->cycle_done;
     end
@@ -981,16 +1040,19 @@ module tb_order_engine
       knobs_quiet();
       credit_force = 0;
       line = pick_line();
-      a    = dir_aw(1, 1'b0, {line});
+      a    = dir_aw(1 % NS, 1'b0, {line});
       wait_allocated(a);
+      if (a.ops.size() < a.lines.size()) return;
       wait_until_ok(a.ops[0]);
       step(2);
       credit_force = 1;
       if (offset > 0) step(offset);
-      b = dir_aw(1, 1'b0, {line});
+      b = dir_aw(1 % NS, 1'b0, {line});
       wait_allocated(b);
-      c = dir_aw(1, 1'b0, {pick_line()});
+      if (b.ops.size() < b.lines.size()) return;
+      c = dir_aw(1 % NS, 1'b0, {pick_line()});
       wait_allocated(c);
+      if (c.ops.size() < c.lines.size()) return;
       wait_idle("allocation at retire");
       if (!b.ops[0].committed || !c.ops[0].committed) fail("writes after the retire did not commit");
     end
@@ -1017,12 +1079,15 @@ module tb_order_engine
       f         = dir_aw(4 % NS, 1'b0, {pick_line()});
       f.hold_completion = 1;
       wait_allocated(x);
+      if (x.ops.size() < x.lines.size()) return;
       wait_allocated(f);
+      if (f.ops.size() < f.lines.size()) return;
       wait_until_sent(x.ops[0]);
       wait_until_sent(f.ops[0]);
       a           = dir_aw(4 % NS, 1'b0, {line});
       a.hold_drop = 1;
       wait_allocated(a);
+      if (a.ops.size() < a.lines.size()) return;
       f.ops[0].force_status    = 0;
       f.ops[0].hold_completion = 0;
       start = cycle;
@@ -1038,7 +1103,7 @@ module tb_order_engine
       b = dir_aw(4 % NS, 1'b0, {line});
       wait_idle("allocation at drop");
       if (!a.ops[0].dropped) fail("aborted write was not dropped");
-      if (!b.ops[0].committed) fail("write after the drop did not commit");
+      if (b.ops.size() == 0 || !b.ops[0].committed) fail("write after the drop did not commit");
     end
   endtask
 
@@ -1054,6 +1119,7 @@ module tb_order_engine
       w = dir_aw(5 % NS, 1'b0, {pick_line()});
       w.hold_completion = 1;
       wait_allocated(w);
+      if (w.ops.size() < w.lines.size()) return;
       wait_until_sent(w.ops[0]);
       w_cmp_cycle[w.ops[0].tag] = cycle + 1 + offset;
       w.ops[0].hold_completion  = 0;
@@ -1079,7 +1145,7 @@ module tb_order_engine
       while ((r.ops.size() == 0 || !r.ops[0].sent) && cycle - start < 100) step();
       if (r.ops.size() == 0) begin
         fail("relaxed read never allocated");
-        continue;
+        return;
       end
       r_data_cycle[r.ops[0].tag] = cycle + 1 + offset;
       r.ops[0].hold_data         = 0;
@@ -1095,6 +1161,7 @@ module tb_order_engine
       line         = pick_line();
       w            = dir_aw(6 % NS, 1'b0, {line});
       wait_allocated(w);
+      if (w.ops.size() < w.lines.size()) return;
       wait_until_ok(w.ops[0]);
       void'(dir_ar(6 % NS, 1'b1, {line}));
       step(offset);
@@ -1120,9 +1187,11 @@ module tb_order_engine
       f            = dir_aw(7 % NS, 1'b0, {pick_line()});
       f.hold_completion = 1;
       wait_allocated(f);
+      if (f.ops.size() < f.lines.size()) return;
       wait_until_sent(f.ops[0]);
       y = dir_aw(7 % NS, 1'b1, {pick_line()});
       wait_allocated(y);
+      if (y.ops.size() < y.lines.size()) return;
       wait_until_ok(y.ops[0]);
       r = dir_ar(7 % NS, 1'b0, {pick_line()});
       step(20);
@@ -1150,8 +1219,7 @@ module tb_order_engine
   endtask
 
   // RANDOM TRAFFIC
-  task automatic test_random(string name, int cycles);
-    announce({"random ", name});
+  function automatic void random_profile(string name);
     knobs_quiet();
     gen_enable    = 1;
     lowest_tag    = 0;
@@ -1191,29 +1259,63 @@ module tb_order_engine
       end
     endcase
     line_base += 1_000_000;
-    begin
-      int commits;
-      int aborts;
-      int drops;
-      int reads;
-      int releases;
-      int release_errs;
-      int failures;
-      commits      = commits_total;
-      aborts       = aborts_total;
-      drops        = drops_total;
-      reads        = reads_total;
-      releases     = releases_total;
-      release_errs = release_errs_total;
-      failures     = failures_total;
-      step(cycles);
+  endfunction
+
+  task automatic test_random(string name, int cycles);
+    int commits;
+    int aborts;
+    int drops;
+    int reads;
+    int releases;
+    int release_errs;
+    int failures;
+    announce({"random ", name});
+    random_profile(name);
+    commits      = commits_total;
+    aborts       = aborts_total;
+    drops        = drops_total;
+    reads        = reads_total;
+    releases     = releases_total;
+    release_errs = release_errs_total;
+    failures     = failures_total;
+    step(cycles);
+    gen_enable = 0;
+    wait_idle({"random ", name}, 50000);
+    $display("  %0d commits, %0d abort acknowledges, %0d drops, %0d failures, %0d reads",
+             commits_total - commits, aborts_total - aborts, drops_total - drops,
+             failures_total - failures, reads_total - reads);
+    $display("  %0d read bursts released, %0d of them with err", releases_total - releases,
+             release_errs_total - release_errs);
+  endtask
+
+  // RESET IN TRAFFIC
+  // Reset lands at a random point of busy traffic. A write and a strict read wait to be
+  // accepted in the first cycle after it, and traffic then runs to completion.
+  task automatic test_reset_in_traffic();
+    int first_cycle;
+    oe_wburst w;
+    oe_rburst r;
+    announce("reset in traffic");
+    for (int round = 0; round < 3; round++) begin
+      random_profile("broad");
+      step(urange(200, 2000));
+      // at least two cycles, so the reset spans a clock edge
+      reset_cycles = urange(2, 5);
+      step(1);
+      w           = dir_aw(0, 1'b0, {pick_line()});
+      r           = dir_ar(0, 1'b0, {pick_line()});
+      step(reset_cycles);
+      first_cycle = cycle + 1;
+      step(1);
+      if (w.accept_cycle != first_cycle || r.accept_cycle != first_cycle) begin
+        fail("requests not accepted in the first cycle after reset");
+      end
+      step(urange(200, 1000));
       gen_enable = 0;
-      wait_idle({"random ", name}, 50000);
-      $display("  %0d commits, %0d abort acknowledges, %0d drops, %0d failures, %0d reads",
-               commits_total - commits, aborts_total - aborts, drops_total - drops,
-               failures_total - failures, reads_total - reads);
-      $display("  %0d read bursts released, %0d of them with err", releases_total - releases,
-               release_errs_total - release_errs);
+      wait_idle("reset in traffic", 50000);
+      if (w.ops.size() == 0 || !w.ops[0].committed || !r.released || r.release_err) begin
+        fail("requests after reset did not complete cleanly");
+      end
     end
   endtask
 
@@ -1265,6 +1367,7 @@ module tb_order_engine
     if (cov_fence_err_release == 0) fail("no fenced read released with err after a failure");
 
     test_random("broad", cycles);
+    test_reset_in_traffic();
     test_random("hazard", cycles);
     test_random("errors", cycles);
     test_random("fences", cycles / 2);

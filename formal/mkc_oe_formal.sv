@@ -1,0 +1,486 @@
+// Formal harness for the ordering engine with models of its neighbours.
+module mkc_oe_formal
+  import mkc_pkg::*;
+#(
+  parameter int unsigned NUM_WR_TRACKERS = 4,
+  parameter int unsigned NUM_RD_TRACKERS = 4,
+  parameter int unsigned NUM_STREAMS     = 2,
+  parameter bit          AGE_CHECKS      = 1'b1,
+  parameter bit          FENCE_CHECKS    = 1'b1,
+  parameter bit          CAM_CHECKS      = 1'b1
+) (
+  input  logic                       clk,
+  input  logic                       rst_n,
+
+  // FRONT END
+  input  mkc_burst_alloc_t           fe_all_wburst_alloc,
+  input  mkc_wr_alloc_t              fe_all_wr_alloc,
+  input  mkc_burst_alloc_t           fe_all_rburst_alloc,
+  input  mkc_rd_alloc_t              fe_all_rd_alloc,
+
+  // WRITE AND READ TRACKERS
+  input  logic [NUM_WR_TRACKERS-1:0] write_send,          // request goes to the fabric
+  input  logic [NUM_WR_TRACKERS-1:0] write_complete,
+  input  logic [NUM_WR_TRACKERS-1:0] write_complete_err,
+  input  logic [NUM_WR_TRACKERS-1:0] write_fail,          // timeout or buffer double-bit error
+  input  mkc_idx_event_t             wt_oe_drop_retire,
+  input  mkc_idx_event_t             rt_oe_release,
+
+  // FABRIC PORT AND CONTAINMENT
+  input  logic                       fp_oe_ack_credit_ok,
+  input  logic [NUM_STREAMS-1:0]     cu_oe_hold,
+  input  mkc_abort_t                 cu_all_abort
+);
+
+  localparam int unsigned NW      = NUM_WR_TRACKERS;
+  localparam int unsigned NR      = NUM_RD_TRACKERS;
+  localparam int unsigned NS      = NUM_STREAMS;
+  localparam int unsigned NE      = NW + NR;
+  localparam int unsigned COUNT_W = $clog2(NW + NR + 1) + 1;
+
+  // DUT
+  mkc_burst_release_t oe_fe_rburst_release;
+  logic [NW-1:0]      wt_oe_cmp_ok_vec;
+  logic [NW-1:0]      wt_oe_abort_ack_vec;
+  mkc_ack_t           oe_all_ack_q;
+  logic [NW-1:0]      oe_wt_blocked;
+  logic [NR-1:0]      oe_rt_blocked;
+  logic [NW-1:0]      oe_wt_abort_vec;
+  logic [NS-1:0]      oe_cu_stream_busy;
+  mkc_line_addr_t     oe_all_wr_line_addr [NW];
+  mkc_line_addr_t     oe_all_rd_line_addr [NR];
+  mkc_stream_t        oe_all_wr_stream [NW];
+  mkc_stream_t        oe_all_rd_stream [NR];
+
+  mkc_order_engine #(
+    .NUM_WR_TRACKERS (NW),
+    .NUM_RD_TRACKERS (NR),
+    .NUM_STREAMS     (NS)
+  ) u_dut (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .fe_all_wburst_alloc  (fe_all_wburst_alloc),
+    .fe_all_wr_alloc      (fe_all_wr_alloc),
+    .fe_all_rburst_alloc  (fe_all_rburst_alloc),
+    .fe_all_rd_alloc      (fe_all_rd_alloc),
+    .oe_fe_rburst_release (oe_fe_rburst_release),
+    .wt_oe_cmp_ok_vec     (wt_oe_cmp_ok_vec),
+    .wt_oe_abort_ack_vec  (wt_oe_abort_ack_vec),
+    .wt_oe_drop_retire    (wt_oe_drop_retire),
+    .rt_oe_release        (rt_oe_release),
+    .fp_oe_ack_credit_ok  (fp_oe_ack_credit_ok),
+    .oe_all_ack_q         (oe_all_ack_q),
+    .oe_wt_blocked        (oe_wt_blocked),
+    .oe_rt_blocked        (oe_rt_blocked),
+    .cu_oe_hold           (cu_oe_hold),
+    .cu_all_abort         (cu_all_abort),
+    .oe_wt_abort_vec      (oe_wt_abort_vec),
+    .oe_cu_stream_busy    (oe_cu_stream_busy),
+    .oe_all_wr_line_addr  (oe_all_wr_line_addr),
+    .oe_all_rd_line_addr  (oe_all_rd_line_addr),
+    .oe_all_wr_stream     (oe_all_wr_stream),
+    .oe_all_rd_stream     (oe_all_rd_stream)
+  );
+
+  // RESET
+  // Reset is applied in the first cycle only.
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_n == !first_q);
+  end
+
+  // EVENTS
+  logic [NW-1:0]          write_alloc_onehot;
+  logic [NR-1:0]          read_alloc_onehot;
+  logic [NW-1:0]          acked;
+  logic [NW-1:0]          dropped;
+  logic [NW-1:0]          write_retire;
+  logic [NR-1:0]          read_release;
+  logic [NW-1:0]          broadcast_onehot;
+  logic [NW-1:0]          failing;
+  logic                   write_alloc;
+  logic                   read_alloc;
+  logic                   wburst_split;
+  logic [MAX_STREAMS-1:0] hold_all;
+
+  assign write_alloc        = fe_all_wr_alloc.valid & fe_all_wr_alloc.has_tag;
+  assign read_alloc         = fe_all_rd_alloc.valid & fe_all_rd_alloc.has_tag;
+  assign write_alloc_onehot = write_alloc ? (NW'(1) << fe_all_wr_alloc.tag) : '0;
+  assign read_alloc_onehot  = read_alloc ? (NR'(1) << fe_all_rd_alloc.tag) : '0;
+  assign acked              = oe_all_ack_q.valid ? (NW'(1) << oe_all_ack_q.tag) : '0;
+  assign dropped            = wt_oe_drop_retire.valid ? (NW'(1) << wt_oe_drop_retire.tag) : '0;
+  assign write_retire       = acked | dropped;
+  assign read_release       = rt_oe_release.valid ? (NR'(1) << rt_oe_release.tag) : '0;
+  assign broadcast_onehot   = cu_all_abort.valid ? (NW'(1) << cu_all_abort.tag) : '0;
+  assign failing            = write_fail | (write_complete & write_complete_err);
+  assign wburst_split       = fe_all_wr_alloc.valid & fe_all_wr_alloc.last;
+  assign hold_all           = MAX_STREAMS'(cu_oe_hold);
+
+  // WRITE TRACKER MODEL
+  logic [NW-1:0]  write_live_q;
+  logic [NW-1:0]  write_sent_q;
+  logic [NW-1:0]  write_done_q;       // holds a completion
+  logic [NW-1:0]  write_failed_q;
+  logic [NW-1:0]  write_aborted_q;    // marked by the abort vector
+  logic [NW-1:0]  write_broadcast_q;  // its own failure has been broadcast
+  logic [NW-1:0]  write_relaxed_q;
+  mkc_stream_t    write_stream_q [NW];
+  mkc_line_addr_t write_line_q [NW];
+  logic [NW-1:0]  write_older_q [NW]; // bit k: write k was allocated earlier
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_live_q      <= '0;
+      write_sent_q      <= '0;
+      write_done_q      <= '0;
+      write_failed_q    <= '0;
+      write_aborted_q   <= '0;
+      write_broadcast_q <= '0;
+    end else begin
+      write_live_q      <= (write_live_q & ~write_retire) | write_alloc_onehot;
+      write_sent_q      <= (write_sent_q | write_send) & ~write_alloc_onehot;
+      write_done_q      <= (write_done_q | write_complete) & ~write_alloc_onehot;
+      write_failed_q    <= (write_failed_q | failing) & ~write_alloc_onehot;
+      write_aborted_q   <= (write_aborted_q | oe_wt_abort_vec) & ~write_alloc_onehot;
+      write_broadcast_q <= (write_broadcast_q | broadcast_onehot) & ~write_alloc_onehot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < NW; i++) begin
+      if (write_alloc_onehot[i]) begin
+        write_stream_q[i]  <= fe_all_wr_alloc.stream;
+        write_relaxed_q[i] <= fe_all_wr_alloc.relaxed;
+        write_line_q[i]    <= fe_all_wr_alloc.line_addr;
+        write_older_q[i]   <= write_live_q;
+      end else if (write_alloc) begin
+        write_older_q[i]   <= write_older_q[i] & ~write_alloc_onehot;
+      end
+    end
+  end
+
+  assign wt_oe_cmp_ok_vec    = write_live_q & write_done_q & ~write_failed_q & ~write_aborted_q;
+  assign wt_oe_abort_ack_vec = write_live_q & write_done_q & (write_failed_q | write_aborted_q);
+
+  // Same-stream masks and the writes the model expects in each age row.
+  logic [NW-1:0] same_stream [NW];
+  logic [NW-1:0] expected_row [NW];
+
+  always_comb begin
+    for (int unsigned i = 0; i < NW; i++) begin
+      for (int unsigned k = 0; k < NW; k++) begin
+        same_stream[i][k] = (write_stream_q[k] == write_stream_q[i]);
+      end
+      expected_row[i] = write_live_q & write_older_q[i] & same_stream[i] & ~acked;
+    end
+  end
+
+  // READ TRACKER MODEL
+  logic [NR-1:0]  read_live_q;
+  mkc_line_addr_t read_line_q [NR];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_live_q <= '0;
+    end else begin
+      read_live_q <= (read_live_q & ~read_release) | read_alloc_onehot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < NR; i++) begin
+      if (read_alloc_onehot[i]) begin
+        read_line_q[i] <= fe_all_rd_alloc.line_addr;
+      end
+    end
+  end
+
+  // BURST COUNTS
+  // Write bursts accepted and not fully split, and read bursts held by the engine.
+  logic [COUNT_W-1:0] wburst_open_q;
+  logic [COUNT_W-1:0] rburst_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wburst_open_q <= '0;
+      rburst_held_q <= '0;
+    end else begin
+      wburst_open_q <= wburst_open_q + COUNT_W'(fe_all_wburst_alloc.valid) - COUNT_W'(wburst_split);
+      rburst_held_q <= rburst_held_q + COUNT_W'(fe_all_rburst_alloc.valid)
+                     - COUNT_W'(oe_fe_rburst_release.valid);
+    end
+  end
+
+  // CONTAINMENT MODEL
+  // A stream is held from the cycle its failure is seen through the cycle of its broadcast.
+  logic [NS-1:0] hold_needed;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NS; s++) begin
+      hold_needed[s] = 1'b0;
+      for (int unsigned j = 0; j < NW; j++) begin
+        if (write_stream_q[j] == STREAM_W'(s)) begin
+          hold_needed[s] |= failing[j]
+                          | (write_live_q[j] & write_failed_q[j] & ~write_broadcast_q[j]);
+        end
+      end
+    end
+  end
+
+  // ENVIRONMENT
+  always_comb begin
+    if (!rst_n) begin
+      assume (!fe_all_wburst_alloc.valid);
+      assume (!fe_all_wr_alloc.valid);
+      assume (!fe_all_rburst_alloc.valid);
+      assume (!fe_all_rd_alloc.valid);
+      assume (write_send == '0);
+      assume (write_complete == '0);
+      assume (write_fail == '0);
+      assume (!wt_oe_drop_retire.valid);
+      assume (!rt_oe_release.valid);
+      assume (!cu_all_abort.valid);
+    end
+
+    // write bursts and line ops
+    if (fe_all_wburst_alloc.valid) begin
+      assume (wburst_open_q < COUNT_W'(NW));
+    end
+    if (fe_all_wr_alloc.valid) begin
+      assume (wburst_open_q != '0);
+    end
+    if (write_alloc) begin
+      assume (32'(fe_all_wr_alloc.tag) < NW);
+      assume (!write_live_q[fe_all_wr_alloc.tag]);
+      assume (32'(fe_all_wr_alloc.stream) < NS);
+      assume (!(cu_all_abort.valid && (cu_all_abort.stream == fe_all_wr_alloc.stream)));
+    end
+
+    // read bursts and line ops
+    if (fe_all_rburst_alloc.valid) begin
+      assume (rburst_held_q < COUNT_W'(NR));
+      assume (fe_all_rburst_alloc.err || (32'(fe_all_rburst_alloc.stream) < NS));
+    end
+    if (read_alloc) begin
+      assume (32'(fe_all_rd_alloc.tag) < NR);
+      assume (!read_live_q[fe_all_rd_alloc.tag]);
+    end
+    if (rt_oe_release.valid) begin
+      assume (32'(rt_oe_release.tag) < NR);
+      assume (read_live_q[rt_oe_release.tag]);
+      assume (!oe_rt_blocked[rt_oe_release.tag]);
+    end
+
+    // write tracker
+    assume ((write_send & ~(write_live_q & ~oe_wt_blocked & ~write_sent_q & ~write_aborted_q)) == '0);
+    assume ((write_complete & ~(write_sent_q & ~write_done_q)) == '0);
+    assume ((write_complete_err & ~write_complete) == '0);
+    assume ((write_fail & ~(write_sent_q & ~write_done_q & ~write_failed_q & ~write_complete)) == '0);
+    if (wt_oe_drop_retire.valid) begin
+      assume (32'(wt_oe_drop_retire.tag) < NW);
+      assume (write_live_q[wt_oe_drop_retire.tag]);
+      assume (write_aborted_q[wt_oe_drop_retire.tag]);
+      assume (!write_sent_q[wt_oe_drop_retire.tag]);
+      assume (!oe_wt_blocked[wt_oe_drop_retire.tag]);
+    end
+
+    // containment
+    assume ((hold_needed & ~cu_oe_hold) == '0);
+    if (cu_all_abort.valid) begin
+      assume (32'(cu_all_abort.tag) < NW);
+      assume (write_live_q[cu_all_abort.tag]);
+      assume (write_failed_q[cu_all_abort.tag]);
+      assume (!write_broadcast_q[cu_all_abort.tag]);
+      assume (cu_all_abort.stream == write_stream_q[cu_all_abort.tag]);
+    end
+  end
+
+  // MODEL AGREEMENT
+  // The engine's own copies of tracker state match the model while the tracker lives.
+  always_comb begin
+    if (rst_n) begin
+      assert (u_dut.wr_live_q == write_live_q);
+      assert (u_dut.rd_live_q == read_live_q);
+      assert (u_dut.picked_q == acked);
+      assert (!oe_all_ack_q.valid || (32'(oe_all_ack_q.tag) < NW));
+      for (int unsigned j = 0; j < NW; j++) begin
+        if (write_live_q[j]) begin
+          assert (oe_all_wr_stream[j] == write_stream_q[j]);
+          assert (oe_all_wr_line_addr[j] == write_line_q[j]);
+          assert (u_dut.wr_relaxed_q[j] == write_relaxed_q[j]);
+        end
+      end
+      for (int unsigned j = 0; j < NR; j++) begin
+        if (read_live_q[j]) begin
+          assert (oe_all_rd_line_addr[j] == read_line_q[j]);
+        end
+      end
+    end
+  end
+
+  // AGE MATRIX AND COMMIT PICK
+  if (AGE_CHECKS) begin : g_age
+    logic [NW-1:0] commit_legal;
+    logic [NW-1:0] abort_legal;
+    logic [NW-1:0] commit_legal_q;
+    logic [NW-1:0] abort_legal_q;
+    logic          credit_q;
+    logic [NW-1:0] expected_abort;
+
+    // Legal candidates rebuilt from the model, compared with the acknowledge a cycle later.
+    always_comb begin
+      for (int unsigned i = 0; i < NW; i++) begin
+        abort_legal[i]  = wt_oe_abort_ack_vec[i] & write_live_q[i] & ~acked[i]
+                        & ~hold_all[write_stream_q[i]];
+        commit_legal[i] = wt_oe_cmp_ok_vec[i] & write_live_q[i] & ~acked[i]
+                        & ~hold_all[write_stream_q[i]]
+                        & (write_relaxed_q[i] | (expected_row[i] == '0));
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        commit_legal_q <= '0;
+        abort_legal_q  <= '0;
+        credit_q       <= 1'b0;
+      end else begin
+        commit_legal_q <= commit_legal;
+        abort_legal_q  <= abort_legal;
+        credit_q       <= fp_oe_ack_credit_ok;
+      end
+    end
+
+    always_comb begin
+      for (int unsigned j = 0; j < NW; j++) begin
+        expected_abort[j] = cu_all_abort.valid & write_live_q[j] & ~acked[j]
+                          & write_older_q[j][cu_all_abort.tag]
+                          & (write_stream_q[j] == cu_all_abort.stream);
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        for (int unsigned i = 0; i < NW; i++) begin
+          if (write_live_q[i]) begin
+            assert ((u_dut.u_age_matrix.row_q[i] & ~write_live_q) == '0);     // free write
+            assert ((u_dut.u_age_matrix.row_q[i] & ~write_older_q[i]) == '0); // younger write
+            assert ((u_dut.u_age_matrix.row_q[i] & ~same_stream[i]) == '0);
+            assert ((u_dut.u_age_matrix.row_q[i] & acked) == '0);
+            assert ((expected_row[i] & ~u_dut.u_age_matrix.row_q[i]) == '0);
+          end
+        end
+
+        if (oe_all_ack_q.valid) begin
+          assert (credit_q);
+          if (oe_all_ack_q.commit) begin
+            assert (commit_legal_q[oe_all_ack_q.tag]);
+          end else begin
+            assert (abort_legal_q[oe_all_ack_q.tag]);
+          end
+        end
+
+        assert (oe_wt_abort_vec == expected_abort);
+      end
+    end
+  end
+
+  // READ FENCES
+  if (FENCE_CHECKS) begin : g_fence
+    logic [FENCE_DEPTH-1:0] fence_valid;
+    logic [FENCE_DEPTH-1:0] fence_insert;
+    logic [NW-1:0]          fence_snapshot_q [FENCE_DEPTH];  // writes live at the snapshot
+    logic [NW-1:0]          fence_last_q [FENCE_DEPTH];
+    logic [FENCE_DEPTH-1:0] fence_valid_last_q;
+    logic [NW-1:0]          cmp_ok_last_q;
+    logic [NW-1:0]          retire_last_q;
+
+    assign fence_valid  = u_dut.u_fence.u_fence_queue.valid_q;
+    assign fence_insert = u_dut.u_fence.u_fence_queue.insert_onehot;
+
+    always_ff @(posedge clk) begin
+      for (int unsigned e = 0; e < FENCE_DEPTH; e++) begin
+        if (fence_insert[e]) begin
+          fence_snapshot_q[e] <= write_live_q & ~write_retire;
+        end else begin
+          fence_snapshot_q[e] <= fence_snapshot_q[e] & ~write_retire;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fence_valid_last_q <= '0;
+        cmp_ok_last_q      <= '0;
+        retire_last_q      <= '0;
+      end else begin
+        fence_valid_last_q <= fence_valid;
+        cmp_ok_last_q      <= wt_oe_cmp_ok_vec;
+        retire_last_q      <= write_retire;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      fence_last_q <= u_dut.u_fence.u_fence_queue.fence_q;
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        for (int unsigned e = 0; e < FENCE_DEPTH; e++) begin
+          if (fence_valid[e]) begin
+            assert ((u_dut.u_fence.u_fence_queue.fence_q[e] & ~write_live_q) == '0);        // free write
+            assert ((u_dut.u_fence.u_fence_queue.fence_q[e] & ~fence_snapshot_q[e]) == '0); // younger write
+            for (int unsigned j = 0; j < NW; j++) begin
+              if (u_dut.u_fence.u_fence_queue.fence_q[e][j]) begin
+                assert (write_stream_q[j] == u_dut.u_fence.u_fence_queue.stream_q[e]);
+              end
+            end
+          end
+
+          // An error completion never clears a bit: only an OK completion or a retire does.
+          if (fence_valid[e] && fence_valid_last_q[e]) begin
+            assert ((fence_last_q[e] & ~u_dut.u_fence.u_fence_queue.fence_q[e]
+                     & ~(cmp_ok_last_q | retire_last_q)) == '0);
+          end
+        end
+      end
+    end
+  end
+
+  // HAZARD CAM
+  if (CAM_CHECKS) begin : g_cam
+    logic [NE-1:0]  entry_live;
+    logic [NE-1:0]  entry_tail;
+    mkc_line_addr_t entry_line [NE];
+
+    always_comb begin
+      for (int unsigned k = 0; k < NW; k++) begin
+        entry_live[k] = write_live_q[k];
+        entry_tail[k] = u_dut.u_hazard_cam.wr_tail_q[k];
+        entry_line[k] = write_line_q[k];
+      end
+      for (int unsigned k = 0; k < NR; k++) begin
+        entry_live[NW+k] = read_live_q[k];
+        entry_tail[NW+k] = u_dut.u_hazard_cam.rd_tail_q[k];
+        entry_line[NW+k] = read_line_q[k];
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        for (int unsigned x = 0; x < NE; x++) begin
+          for (int unsigned y = x + 1; y < NE; y++) begin
+            if (entry_live[x] && entry_live[y] && (entry_line[x] == entry_line[y])) begin
+              assert (!(entry_tail[x] && entry_tail[y]));
+            end
+          end
+        end
+      end
+    end
+  end
+
+endmodule
