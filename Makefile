@@ -6,7 +6,7 @@ RTL_F   := rtl/mkc_iocu.f
 CONFIGS := default small large mixed
 WAIVERS := rtl/lint/verilator_waivers.vlt
 
-.PHONY: all lint test elab model mutants synth clean
+.PHONY: all lint test elab model formal mutants synth clean
 
 all: lint test elab
 
@@ -55,7 +55,16 @@ elab:
 
 # MODEL
 model:
-	$(MAKE) -C model
+	$(MAKE) -C model MODEL_OUT=$(abspath $(BUILD))/model
+
+# FORMAL
+formal:
+	$(MAKE) -C formal BUILD=$(abspath $(BUILD))/formal
+
+# MUTANTS
+# One-line faults from dv/mutants/table.tsv, each applied to a copy of the tree.
+mutants:
+	BUILD=$(abspath $(BUILD)) dv/mutants/run.sh $(MUTANT_ARGS)
 
 clean:
 	rm -rf $(BUILD)

@@ -26,7 +26,7 @@ last column names the test or run that covers each row.
        data commits. Sparse strobes break it the same way.
      - A write line requests the fabric only after its last W beat is in the
        write buffer, which is also when full or partial is known.
-     - not yet written
+     - ``top_rand_*`` (W lags AW by 0 to 64 cycles, sparse strobes, tags reused) and ``frontend_rand``
    * - R2
      - high
      - Tag 3 retires in the cycle in which tag 9 of the same stream allocates.
@@ -35,7 +35,7 @@ last column names the test or run that covers each row.
        and the ID CAMs have the same race.
      - Every new entry is built from next-cycle state. Writes that retire,
        complete or leave in the allocation cycle are masked out.
-     - not yet written
+     - ``order_engine_*`` directed cases and the bound checker's row and fence properties, ``top_alloc_retire_race_*``
    * - R3
      - high
      - Slice 2 refuses tag 7 and sends its credit grant at once. The grant
@@ -43,7 +43,7 @@ last column names the test or run that covers each row.
        never resent.
      - Each slice counts grants that have no refusal yet. A retry that finds
        the count above zero is resent at once.
-     - not yet written
+     - ``fabric_port_s1`` and ``fabric_port_s2`` (both orders), ``top_rand_grant_first_default``
    * - R4
      - high
      - W1 (flag 1) is acknowledged and W2 (flag 2, same line) is released in
@@ -52,7 +52,7 @@ last column names the test or run that covers each row.
        has completed.
      - A home obligation: a bridge request for a line the bridge holds blocked
        waits for that line's acknowledge.
-     - not yet written
+     - the home model's assertion in every ``top_*`` run, and the message model in *Protocol models*
    * - R5
      - high
      - The commit pick is registered and the age column clears a cycle later,
@@ -60,7 +60,7 @@ last column names the test or run that covers each row.
        one stream commits 0.5 lines per cycle.
      - A picked write counts as acknowledged in the next cycle's row test, and
        the response credit is taken at pick time.
-     - not yet written
+     - ``top_wr_throughput_default``, the commit rate of ``order_engine_*``, and the cycle model in *Protocol models*
    * - R6
      - high
      - A data burst and its flag burst of stream 3 wait in the splitter when an
@@ -96,7 +96,7 @@ last column names the test or run that covers each row.
      - A per-stream failure-pending bit, set in the cycle the failure is seen,
        stops commit picks and fence releases of the stream until the marks
        are in place. Error completions never clear fence bits.
-     - not yet written
+     - the ``order_engine_*`` directed case and the cycle model in *Protocol models*; the top-level directed test is not yet written
    * - R10
      - medium
      - The bridge is reset while the home blocks lines for it and holds
@@ -104,7 +104,7 @@ last column names the test or run that covers each row.
        deadlocks after reset.
      - A home obligation: on a link reset the home abandons every outstanding
        transaction of the bridge before it returns its initial credits.
-     - not yet written
+     - ``top_reset_mid_*`` (reset with lines blocked and credits handed out, then traffic to the same lines)
    * - R11
      - medium
      - Strict reads and writes in one stream at 14 GB/s each way. Each read
@@ -113,7 +113,7 @@ last column names the test or run that covers each row.
        needed.
      - Strict read bursts wait in a fence queue before they are split, so a
        fenced read holds no tag and no buffer slot.
-     - not yet written
+     - ``top_mixed_throughput_default``
    * - R12
      - medium
      - The budget figures were optimistic. A write tracker lives about 66
@@ -123,4 +123,4 @@ last column names the test or run that covers each row.
      - Budgets corrected, tracker overhead outside the home latency limited to
        10 cycles, and the home model's refusal and grant latencies fixed in
        *Mackerel-IOCU verification*.
-     - not yet written
+     - ``top_wr_throughput_default``, ``top_rd_throughput_default`` and ``top_mixed_throughput_default`` print the tracker lifetime they measure

@@ -1138,7 +1138,7 @@ With the request first at the port in cycle t0 and T > 0:
 
 * a tracker whose completion (write) or last data flit (read) is at the port
   before cycle t0 + 256·T never times out,
-* a tracker still waiting in cycle t0 + 256·(T+2) + N has timed out, with N
+* a tracker still waiting in cycle t0 + 256·(T+2) + N + 2 has timed out, with N
   equal to ``NUM_WR_TRACKERS`` for a write and ``NUM_RD_TRACKERS`` for a read.
 
 In between, either outcome is allowed. A response that the bridge sees in the

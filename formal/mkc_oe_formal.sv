@@ -37,6 +37,7 @@ module mkc_oe_formal
   localparam int unsigned NS      = NUM_STREAMS;
   localparam int unsigned NE      = NW + NR;
   localparam int unsigned COUNT_W = $clog2(NW + NR + 1) + 1;
+  localparam int unsigned LINE_USED_W = $clog2(NW + NR);
 
   // DUT
   mkc_burst_release_t oe_fe_rburst_release;
@@ -247,6 +248,11 @@ module mkc_oe_formal
       assume (!cu_all_abort.valid);
     end
 
+    // The CAM compares line addresses only for equality, so as many distinct lines as there
+    // are trackers cover every pattern. Keeping the rest zero shortens the proofs.
+    assume ((fe_all_wr_alloc.line_addr >> LINE_USED_W) == '0);
+    assume ((fe_all_rd_alloc.line_addr >> LINE_USED_W) == '0);
+
     // write bursts and line ops
     if (fe_all_wburst_alloc.valid) begin
       assume (wburst_open_q < COUNT_W'(NW));
@@ -308,18 +314,77 @@ module mkc_oe_formal
       assert (u_dut.rd_live_q == read_live_q);
       assert (u_dut.picked_q == acked);
       assert (!oe_all_ack_q.valid || (32'(oe_all_ack_q.tag) < NW));
+      assert ((acked & write_failed_q & ~write_broadcast_q) == '0);
+      assert ((write_live_q & write_sent_q & oe_wt_blocked) == '0);
+      assert ((write_live_q & write_done_q & ~write_sent_q) == '0);
+      assert ((acked & ~(write_live_q & write_done_q)) == '0);
       for (int unsigned j = 0; j < NW; j++) begin
         if (write_live_q[j]) begin
+          assert (32'(write_stream_q[j]) < NS);
           assert (oe_all_wr_stream[j] == write_stream_q[j]);
+          assert ((write_line_q[j] >> LINE_USED_W) == '0);
           assert (oe_all_wr_line_addr[j] == write_line_q[j]);
           assert (u_dut.wr_relaxed_q[j] == write_relaxed_q[j]);
         end
       end
       for (int unsigned j = 0; j < NR; j++) begin
         if (read_live_q[j]) begin
+          assert ((read_line_q[j] >> LINE_USED_W) == '0);
           assert (oe_all_rd_line_addr[j] == read_line_q[j]);
         end
       end
+    end
+  end
+
+  // REACHABILITY
+  // Covers show that the constrained neighbours still reach the races the proofs are about.
+  logic [NW-1:0] blocked_last_q;
+  logic          strict_ack_last_q;
+  mkc_stream_t   ack_stream_last_q;
+  logic          strict_ack;
+  logic          alloc_meets_retire;
+  logic          snapshot_meets_completion;
+  logic [NW-1:0] fence_insert_stream;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      blocked_last_q    <= '0;
+      strict_ack_last_q <= 1'b0;
+      ack_stream_last_q <= '0;
+    end else begin
+      blocked_last_q    <= oe_wt_blocked & write_live_q;
+      strict_ack_last_q <= strict_ack;
+      ack_stream_last_q <= write_stream_q[oe_all_ack_q.tag];
+    end
+  end
+
+  assign strict_ack = oe_all_ack_q.valid & oe_all_ack_q.commit & ~write_relaxed_q[oe_all_ack_q.tag];
+
+  always_comb begin
+    alloc_meets_retire        = 1'b0;
+    snapshot_meets_completion = 1'b0;
+    for (int unsigned j = 0; j < NW; j++) begin
+      fence_insert_stream[j] = (write_stream_q[j] == u_dut.u_fence.u_fence_queue.insert_stream);
+      alloc_meets_retire |= write_alloc & write_live_q[j] & write_retire[j]
+                          & (write_stream_q[j] == fe_all_wr_alloc.stream);
+    end
+    snapshot_meets_completion = (|u_dut.u_fence.u_fence_queue.insert_onehot)
+                              & (|(fence_insert_stream & write_live_q
+                                   & (wt_oe_cmp_ok_vec | write_retire)));
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (alloc_meets_retire);
+      cover (strict_ack && strict_ack_last_q
+             && (write_stream_q[oe_all_ack_q.tag] == ack_stream_last_q));
+      cover (oe_all_ack_q.valid && !oe_all_ack_q.commit);
+      cover (wt_oe_drop_retire.valid);
+      cover (oe_wt_abort_vec != '0);
+      cover (snapshot_meets_completion);
+      cover (oe_fe_rburst_release.valid && oe_fe_rburst_release.err);
+      cover ((blocked_last_q & ~oe_wt_blocked & write_live_q) != '0);
+      cover (write_alloc && read_alloc && (fe_all_wr_alloc.line_addr == fe_all_rd_alloc.line_addr));
     end
   end
 
@@ -453,29 +518,131 @@ module mkc_oe_formal
 
   // HAZARD CAM
   if (CAM_CHECKS) begin : g_cam
+    localparam int unsigned ENTRY_W = $clog2(NE);
+
+    // Entries 0 to NW-1 are the write trackers, then the read trackers.
     logic [NE-1:0]  entry_live;
     logic [NE-1:0]  entry_tail;
+    logic [NE-1:0]  entry_blocked;
+    logic [NE-1:0]  entry_alloc;
+    logic [NE-1:0]  entry_leave;
     mkc_line_addr_t entry_line [NE];
+    logic [NE-1:0]  entry_pred [NE];        // one-hot predecessor of each entry
+    logic [NE-1:0]  entry_older_q [NE];     // bit y: entry y was allocated earlier
+    logic [NE-1:0]  read_alloc_older;
+    logic [NE-1:0]  same_line [NE];
+
+    function automatic logic [NE-1:0] pred_onehot(logic is_read, mkc_idx_t index);
+      logic [NE-1:0] onehot;
+      onehot = '0;
+      for (int unsigned k = 0; k < NW; k++) begin
+        onehot[k] = !is_read && (index == IDX_W'(k));
+      end
+      for (int unsigned k = 0; k < NR; k++) begin
+        onehot[NW+k] = is_read && (index == IDX_W'(k));
+      end
+      return onehot;
+    endfunction
 
     always_comb begin
       for (int unsigned k = 0; k < NW; k++) begin
-        entry_live[k] = write_live_q[k];
-        entry_tail[k] = u_dut.u_hazard_cam.wr_tail_q[k];
-        entry_line[k] = write_line_q[k];
+        entry_live[k]    = write_live_q[k];
+        entry_tail[k]    = u_dut.u_hazard_cam.wr_tail_q[k];
+        entry_blocked[k] = oe_wt_blocked[k];
+        entry_line[k]    = write_line_q[k];
+        entry_pred[k]    = pred_onehot(u_dut.u_hazard_cam.wr_pred_q[k].is_read,
+                                       u_dut.u_hazard_cam.wr_pred_q[k].index);
       end
       for (int unsigned k = 0; k < NR; k++) begin
-        entry_live[NW+k] = read_live_q[k];
-        entry_tail[NW+k] = u_dut.u_hazard_cam.rd_tail_q[k];
-        entry_line[NW+k] = read_line_q[k];
+        entry_live[NW+k]    = read_live_q[k];
+        entry_tail[NW+k]    = u_dut.u_hazard_cam.rd_tail_q[k];
+        entry_blocked[NW+k] = oe_rt_blocked[k];
+        entry_line[NW+k]    = read_line_q[k];
+        entry_pred[NW+k]    = pred_onehot(u_dut.u_hazard_cam.rd_pred_q[k].is_read,
+                                          u_dut.u_hazard_cam.rd_pred_q[k].index);
+      end
+      for (int unsigned x = 0; x < NE; x++) begin
+        for (int unsigned y = 0; y < NE; y++) begin
+          same_line[x][y] = (entry_line[x] == entry_line[y]);
+        end
+      end
+    end
+
+    // ALLOCATION ORDER
+    // A write and a read allocated together count the write as the older.
+    assign entry_alloc      = {read_alloc_onehot, write_alloc_onehot};
+    assign entry_leave      = {read_release, write_retire};
+    assign read_alloc_older = entry_live | NE'(write_alloc_onehot);
+
+    always_ff @(posedge clk) begin
+      for (int unsigned x = 0; x < NE; x++) begin
+        if (entry_alloc[x]) begin
+          entry_older_q[x] <= (x < NW) ? entry_live : read_alloc_older;
+        end else if (entry_alloc != '0) begin
+          entry_older_q[x] <= entry_older_q[x] & ~entry_alloc;
+        end
+      end
+    end
+
+    // Allocation order is a strict total order over the live entries.
+    always_comb begin
+      if (rst_n) begin
+        for (int unsigned x = 0; x < NE; x++) begin
+          if (entry_live[x]) begin
+            assert (!entry_older_q[x][x]);
+          end
+          for (int unsigned y = 0; y < NE; y++) begin
+            if ((x != y) && entry_live[x] && entry_live[y]) begin
+              assert (entry_older_q[x][y] != entry_older_q[y][x]);
+              for (int unsigned z = 0; z < NE; z++) begin
+                if (entry_live[z] && entry_older_q[x][y] && entry_older_q[y][z]) begin
+                  assert (entry_older_q[x][z]);
+                end
+              end
+            end
+          end
+        end
       end
     end
 
     always_comb begin
       if (rst_n) begin
         for (int unsigned x = 0; x < NE; x++) begin
+          // A blocked op waits on a live, older op of its own line.
+          if (entry_live[x] && entry_blocked[x]) begin
+            assert ((entry_pred[x] != '0) && ((entry_pred[x] & (entry_pred[x] - 1'b1)) == '0));
+            assert ((entry_pred[x] & ~entry_live) == '0);
+            assert ((entry_pred[x] & ~entry_older_q[x]) == '0);
+            for (int unsigned y = 0; y < NE; y++) begin
+              if (entry_pred[x][y]) begin
+                assert (entry_line[y] == entry_line[x]);
+                assert (!entry_tail[y]);
+                assert ((entry_live & same_line[x] & entry_older_q[x] & ~entry_older_q[y]
+                         & ~entry_pred[x]) == '0);
+              end
+            end
+          end
+
+          // The tail is the youngest op of its line and an unblocked op the oldest.
+          if (entry_live[x] && entry_tail[x]) begin
+            assert ((entry_live & same_line[x] & ~entry_older_q[x] & ~(NE'(1) << x)) == '0);
+          end
+          if (entry_live[x] && !entry_blocked[x]) begin
+            assert ((entry_live & same_line[x] & entry_older_q[x]) == '0);
+          end
+
+          // A line with live ops has exactly one tail and exactly one unblocked op.
+          if (entry_live[x]) begin
+            assert (|(entry_live & entry_tail & same_line[x]));
+            assert (|(entry_live & ~entry_blocked & same_line[x]));
+          end
           for (int unsigned y = x + 1; y < NE; y++) begin
             if (entry_live[x] && entry_live[y] && (entry_line[x] == entry_line[y])) begin
               assert (!(entry_tail[x] && entry_tail[y]));
+              assert (entry_blocked[x] || entry_blocked[y]);
+              if (entry_blocked[x] && entry_blocked[y]) begin
+                assert (entry_pred[x] != entry_pred[y]);
+              end
             end
           end
         end

@@ -17,7 +17,7 @@ export SDC_FILE             = $(SYN_DIR)/constraint.sdc
 
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
-# FSM extraction is skipped because it ran for over ten minutes on index
+# FSM extraction is skipped. On the flattened design it stalled on index
 # registers loaded from wide one-hot pickers (lookup_burst_q, for one).
 export SYNTH_ARGS         = -noabc -nofsm
 export SYNTH_HIERARCHICAL = 1

@@ -1,6 +1,5 @@
 import re
 import sys
-from collections import Counter
 from pathlib import Path
 
 UNITS = [
@@ -16,8 +15,10 @@ CORNERS = ["WC", "BC"]
 SLACKS = ["setup_wns", "setup_tns", "hold_wns", "hold_tns"]
 REQUIRED = ["period_ps", "cells", "area_um2", "flops", "latches"] + [
     f"{slack} {corner}" for corner in CORNERS for slack in SLACKS
-] + ["setup_failing_endpoints WC", "hold_failing_endpoints BC"]
+]
+ENDPOINT_FILES = {"setup": "endpoints_setup_WC.txt", "hold": "endpoints_hold_BC.txt"}
 STEP_LOGS = ["1_1_yosys_canonicalize.log", "1_2_yosys.log", "1_synth.log"]
+WORST_COUNT = 10
 
 # OpenSTA gives 1e30 when nothing is constrained, which counts as no figure.
 NO_FIGURE = 1e20
@@ -31,27 +32,30 @@ def unit_of(pin):
 def read_summary(path):
     values = {}
     macros = {}
-    paths = []
     for line in path.read_text().splitlines():
         words = line.split()
-        if not words:
-            continue
-        if words[0] == "path" and len(words) == 6:
-            paths.append(words[1:])
-        elif words[0] == "macro" and len(words) == 3:
+        if len(words) == 3 and words[0] == "macro":
             macros[words[1]] = words[2]
         elif len(words) == 3:
             values[f"{words[0]} {words[1]}"] = words[2]
         elif len(words) == 2:
             values[words[0]] = words[1]
-    return values, macros, paths
+    return values, macros
+
+
+def read_endpoints(path):
+    rows = []
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) == 3:
+            rows.append((float(words[0]), words[1], words[2]))
+    return rows
 
 
 def seconds(text):
-    parts = [float(part) for part in text.split(":")]
     total = 0.0
-    for part in parts:
-        total = total * 60 + part
+    for part in text.split(":"):
+        total = total * 60 + float(part)
     return total
 
 
@@ -69,15 +73,19 @@ def run_time(logs):
     return total, peak
 
 
-def print_paths(title, paths):
+def ns(value_ps):
+    return f"{float(value_ps) / 1000:.3f}"
+
+
+def print_worst(title, rows):
     print(title)
     for unit in UNITS + ["top"]:
-        rows = [row for row in paths if unit_of(row[4]) == unit]
-        if not rows:
+        unit_rows = [row for row in rows[:WORST_COUNT] if unit_of(row[2]) == unit]
+        if not unit_rows:
             continue
         print(f"  {unit}")
-        for _, _, slack, start, end in rows:
-            print(f"    {float(slack) / 1000:8.3f} ns  {start}  ->  {end}")
+        for slack, start, end in unit_rows:
+            print(f"    {ns(slack):>8} ns  {start}  ->  {end}")
 
 
 def main():
@@ -88,7 +96,7 @@ def main():
         print(f"FAIL synth: {summary} is missing")
         return 1
 
-    values, macros, paths = read_summary(summary)
+    values, macros = read_summary(summary)
     missing = []
     for key in REQUIRED:
         try:
@@ -96,41 +104,51 @@ def main():
                 missing.append(key)
         except (KeyError, ValueError):
             missing.append(key)
-    setup_paths = [row for row in paths if row[0] == "setup"]
-    hold_paths = [row for row in paths if row[0] == "hold"]
-    if not setup_paths:
-        missing.append("setup paths")
-    if not hold_paths:
-        missing.append("hold paths")
 
+    endpoints = {}
+    for kind, name in ENDPOINT_FILES.items():
+        path = reports / name
+        endpoints[kind] = read_endpoints(path) if path.exists() else []
+        if not endpoints[kind]:
+            missing.append(name)
+
+    # DESIGN
     timing = run_time(logs)
     if timing:
         print(f"synthesis run time {timing[0] / 60:.1f} min, peak memory {timing[1] / 1e6:.1f} GB")
-    print(f"clock period {float(values.get('period_ps', 'nan')) / 1000:.3f} ns")
+    print(f"clock period {ns(values.get('period_ps', 'nan'))} ns")
     print(f"cells {values.get('cells', '?')}, area {values.get('area_um2', '?')} um2, "
           f"flops {values.get('flops', '?')}, latches {values.get('latches', '?')}")
     print("macros " + (", ".join(f"{name} x{count}" for name, count in macros.items()) or "none"))
 
+    # CORNERS
     print(f"{'corner':8}{'setup WNS':>12}{'setup TNS':>14}{'hold WNS':>12}{'hold TNS':>14}  (ns)")
     for corner in CORNERS:
-        row = [values.get(f"{slack} {corner}", "nan") for slack in SLACKS]
-        print(f"{corner:8}" + "".join(
-            f"{float(value) / 1000:{width}.3f}" for value, width in zip(row, [12, 14, 12, 14])))
+        row = [ns(values.get(f"{slack} {corner}", "nan")) for slack in SLACKS]
+        print(f"{corner:8}{row[0]:>12}{row[1]:>14}{row[2]:>12}{row[3]:>14}")
 
-    for kind, corner in [("setup", "WC"), ("hold", "BC")]:
-        failing_file = reports / f"failing_{kind}_{corner}.txt"
-        if not failing_file.exists():
-            missing.append(failing_file.name)
+    # UNITS
+    print(f"{'unit':16}{'setup WNS WC':>14}{'failing setup':>15}{'failing hold BC':>17}")
+    unit_worst = []
+    for unit in UNITS + ["top"]:
+        setup = [row for row in endpoints["setup"] if unit_of(row[2]) == unit]
+        hold = [row for row in endpoints["hold"] if unit_of(row[2]) == unit]
+        if not setup and not hold:
+            print(f"{unit:16}{'no endpoints':>14}")
             continue
-        units = Counter(unit_of(line.split()[5]) for line in failing_file.read_text().splitlines()
-                        if len(line.split()) == 6)
-        print(f"failing {kind} endpoints at {corner}: "
-              f"{values.get(f'{kind}_failing_endpoints {corner}', '?')}")
-        for unit, count in units.most_common():
-            print(f"  {unit:16}{count}")
+        worst = ns(setup[0][0]) if setup else "-"
+        if setup:
+            unit_worst.append((unit, setup[0]))
+        failing_setup = sum(1 for row in setup if row[0] < 0)
+        failing_hold = sum(1 for row in hold if row[0] < 0)
+        print(f"{unit:16}{worst:>14}{failing_setup:>15}{failing_hold:>17}")
 
-    print_paths("worst setup endpoints at WC, by unit", setup_paths)
-    print_paths("worst hold endpoints at BC, by unit", hold_paths)
+    print("worst setup path into each unit at WC")
+    for unit, (slack, start, end) in unit_worst:
+        print(f"  {unit:16}{ns(slack):>8} ns  {start}  ->  {end}")
+
+    print_worst(f"worst {WORST_COUNT} setup endpoints at WC, by unit", endpoints["setup"])
+    print_worst(f"worst {WORST_COUNT} hold endpoints at BC, by unit", endpoints["hold"])
 
     if missing:
         print("FAIL synth: no figure for " + ", ".join(missing))

@@ -9,10 +9,10 @@ proc ps {value} {
   return [format "%.1f" [expr {$value * [sta::unit_scale time] * 1e12}]]
 }
 
-proc endpoint_line {kind scene path_end} {
+proc endpoint_line {path_end} {
   set start [get_full_name [get_property $path_end startpoint]]
   set end [get_full_name [get_property $path_end endpoint]]
-  return "path $kind $scene [ps [get_property $path_end slack]] $start $end"
+  return "[ps [get_property $path_end slack]] $start $end"
 }
 
 # CLOCK
@@ -60,26 +60,16 @@ foreach scene $::env(CORNERS) {
     > $reports/timing_hold_$scene.rpt
 }
 
-# WORST ENDPOINTS
-# One path per endpoint, so a wide bus does not fill the list.
-foreach {kind delay scene count} {setup max WC 10 hold min BC 10} {
-  set path_ends [find_timing_paths -scenes $scene -path_delay $delay \
-    -group_path_count $count -endpoint_path_count 1 -sort_by_slack]
-  foreach path_end [lrange $path_ends 0 [expr {$count - 1}]] {
-    puts $summary [endpoint_line $kind $scene $path_end]
-  }
-}
-
-# FAILING ENDPOINTS
+# ENDPOINTS
+# Every constrained endpoint once, worst first, for the per-unit figures.
 foreach {kind delay scene} {setup max WC hold min BC} {
-  set failing [find_timing_paths -scenes $scene -path_delay $delay -group_path_count 100000 \
-    -endpoint_path_count 1 -slack_max 0]
-  set failing_list [open $reports/failing_${kind}_$scene.txt w]
-  foreach path_end $failing {
-    puts $failing_list [endpoint_line $kind $scene $path_end]
+  set path_ends [find_timing_paths -scenes $scene -path_delay $delay \
+    -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
+  set endpoints [open $reports/endpoints_${kind}_$scene.txt w]
+  foreach path_end $path_ends {
+    puts $endpoints [endpoint_line $path_end]
   }
-  close $failing_list
-  puts $summary "${kind}_failing_endpoints $scene [llength $failing]"
+  close $endpoints
 }
 
 close $summary

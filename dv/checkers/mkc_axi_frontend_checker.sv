@@ -306,6 +306,42 @@ module mkc_axi_frontend_checker
   rd_op_tag_rule: assert property (@(posedge clk) disable iff (!rst_n)
     fe_all_rd_alloc.valid |-> fe_all_rd_alloc.has_tag == !rd_untagged);
 
+  // AW BEFORE STRICT AR
+  // A strict AR is passed on no earlier than every AW handshaken before it or in its cycle,
+  // because the ordering engine takes its fence count from the write bursts passed on.
+  longint unsigned aw_handshakes;
+  longint unsigned wbursts_passed;
+  longint unsigned ar_aw_counts [$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_handshakes  = 0;
+      wbursts_passed = 0;
+      ar_aw_counts.delete();
+    end else begin
+      if (axi_awvalid && axi_awready) begin
+        aw_handshakes++;
+      end
+      if (axi_arvalid && axi_arready) begin
+        ar_aw_counts.push_back(aw_handshakes);
+      end
+      if (fe_all_wburst_alloc.valid) begin
+        wbursts_passed++;
+      end
+      if (fe_all_rburst_alloc.valid) begin
+        rburst_after_handshake: assert (ar_aw_counts.size() != 0)
+          else $error("read burst passed on without an AR handshake");
+        if (ar_aw_counts.size() != 0) begin
+          if (!fe_all_rburst_alloc.relaxed && !fe_all_rburst_alloc.err) begin
+            strict_ar_after_aw: assert (wbursts_passed >= ar_aw_counts[0])
+              else $error("strict AR passed on before %0d earlier AWs", ar_aw_counts[0] - wbursts_passed);
+          end
+          void'(ar_aw_counts.pop_front());
+        end
+      end
+    end
+  end
+
   // WLAST AGAINST AWLEN
   // Kept as queues because W beats can run ahead of their AW.
   int unsigned aw_lengths [$];

@@ -10,9 +10,11 @@ module mkc_order_engine_checker
   input logic                       rst_n,
 
   // PORTS
+  input mkc_burst_alloc_t           fe_all_wburst_alloc,
   input mkc_wr_alloc_t              fe_all_wr_alloc,
   input mkc_rd_alloc_t              fe_all_rd_alloc,
   input mkc_burst_alloc_t           fe_all_rburst_alloc,
+  input mkc_burst_release_t         oe_fe_rburst_release,
   input logic [NUM_WR_TRACKERS-1:0] wt_oe_cmp_ok_vec,
   input logic [NUM_WR_TRACKERS-1:0] wt_oe_abort_ack_vec,
   input mkc_idx_event_t             wt_oe_drop_retire,
@@ -319,6 +321,96 @@ module mkc_order_engine_checker
     (cu_all_abort.valid && wr_alloc_valid) |-> (fe_all_wr_alloc.stream != cu_all_abort.stream))
     else $error("tagged write allocated in the abort cycle of its stream");
 
+  // WRITE BURST COUNTS
+  // Every accepted write burst ends with exactly one last op, and no more bursts can wait to be
+  // split than there are write burst entries.
+  logic [31:0] wburst_accepted_q;
+  logic [31:0] wburst_split_q;
+  logic [31:0] wburst_accepted_d;
+  logic [31:0] wburst_split_d;
+
+  assign wburst_accepted_d = wburst_accepted_q + 32'(fe_all_wburst_alloc.valid);
+  assign wburst_split_d    = wburst_split_q + 32'(fe_all_wr_alloc.valid & fe_all_wr_alloc.last);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wburst_accepted_q <= '0;
+      wburst_split_q    <= '0;
+    end else begin
+      wburst_accepted_q <= wburst_accepted_d;
+      wburst_split_q    <= wburst_split_d;
+    end
+  end
+
+  a_split_after_accept : assert property (@(posedge clk) disable iff (!rst_n)
+    (wburst_split_d <= wburst_accepted_d) && (wburst_accepted_d - wburst_split_d <= NW))
+    else $error("write bursts split (%0d) out of step with bursts accepted (%0d)", wburst_split_d,
+                wburst_accepted_d);
+
+  // READ RELEASE ORDER
+  // A read burst is released only after every older burst of its AXI ID, and only a strict
+  // burst can come back with an error it did not have at acceptance.
+  logic [31:0]   rburst_count_q;
+  logic [NR-1:0] rburst_pending_q;
+  logic [NR-1:0] rburst_relaxed_q;
+  logic [NR-1:0] rburst_err_q;
+  logic [31:0]   rburst_seq_q [NR];
+  mkc_axi_id_t   rburst_id_q [NR];
+  logic          release_overtakes;
+  logic          release_unknown;
+  int unsigned   release_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rburst_count_q   <= '0;
+      rburst_pending_q <= '0;
+      rburst_relaxed_q <= '0;
+      rburst_err_q     <= '0;
+    end else begin
+      if (oe_fe_rburst_release.valid) begin
+        rburst_pending_q[oe_fe_rburst_release.burst] <= 1'b0;
+      end
+      if (fe_all_rburst_alloc.valid) begin
+        rburst_count_q                              <= rburst_count_q + 1'b1;
+        rburst_pending_q[fe_all_rburst_alloc.burst] <= 1'b1;
+        rburst_relaxed_q[fe_all_rburst_alloc.burst] <= fe_all_rburst_alloc.relaxed;
+        rburst_err_q[fe_all_rburst_alloc.burst]     <= fe_all_rburst_alloc.err;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fe_all_rburst_alloc.valid) begin
+      rburst_seq_q[fe_all_rburst_alloc.burst] <= rburst_count_q;
+      rburst_id_q[fe_all_rburst_alloc.burst]  <= fe_all_rburst_alloc.id;
+    end
+  end
+
+  always_comb begin
+    release_index     = 32'(oe_fe_rburst_release.burst);
+    release_unknown   = (release_index >= NR) || !rburst_pending_q[release_index];
+    release_overtakes = 1'b0;
+    if (!release_unknown) begin
+      for (int unsigned k = 0; k < NR; k++) begin
+        if (rburst_pending_q[k] && (rburst_id_q[k] == rburst_id_q[release_index])
+            && (rburst_seq_q[k] < rburst_seq_q[release_index])) begin
+          release_overtakes = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_release_pending : assert property (@(posedge clk) disable iff (!rst_n)
+    oe_fe_rburst_release.valid |-> !release_unknown)
+    else $error("release of read burst %0d, which is not waiting", oe_fe_rburst_release.burst);
+  a_release_id_order : assert property (@(posedge clk) disable iff (!rst_n)
+    oe_fe_rburst_release.valid |-> !release_overtakes)
+    else $error("read burst %0d released ahead of an older burst of its ID", oe_fe_rburst_release.burst);
+  a_release_err_strict : assert property (@(posedge clk) disable iff (!rst_n)
+    (oe_fe_rburst_release.valid && oe_fe_rburst_release.err && !release_unknown)
+    |-> (!rburst_relaxed_q[release_index] || rburst_err_q[release_index]))
+    else $error("relaxed read burst %0d released with an error of its own", oe_fe_rburst_release.burst);
+
   // COVER POINTS
   logic alloc_meets_retire;
   logic alloc_meets_pick;
@@ -372,6 +464,8 @@ module mkc_order_engine_checker
   c_lookup_at_tail_leave : cover property (@(posedge clk) disable iff (!rst_n)
     lookup_meets_leaving_tail);
   c_write_and_read_one_line : cover property (@(posedge clk) disable iff (!rst_n) same_cycle_line);
+  c_relaxed_behind_strict : cover property (@(posedge clk) disable iff (!rst_n)
+    strict_push && fe_all_rburst_alloc.relaxed);
   c_abort_meets_strict_push : cover property (@(posedge clk) disable iff (!rst_n)
     cu_all_abort.valid && strict_push && (fe_all_rburst_alloc.stream == cu_all_abort.stream));
 
@@ -382,47 +476,49 @@ bind mkc_order_engine mkc_order_engine_checker #(
   .NUM_RD_TRACKERS (NUM_RD_TRACKERS),
   .NUM_STREAMS     (NUM_STREAMS)
 ) u_checker (
-  .clk                 (clk),
-  .rst_n               (rst_n),
-  .fe_all_wr_alloc     (fe_all_wr_alloc),
-  .fe_all_rd_alloc     (fe_all_rd_alloc),
-  .fe_all_rburst_alloc (fe_all_rburst_alloc),
-  .wt_oe_cmp_ok_vec    (wt_oe_cmp_ok_vec),
-  .wt_oe_abort_ack_vec (wt_oe_abort_ack_vec),
-  .wt_oe_drop_retire   (wt_oe_drop_retire),
-  .rt_oe_release       (rt_oe_release),
-  .fp_oe_ack_credit_ok (fp_oe_ack_credit_ok),
-  .oe_all_ack_q        (oe_all_ack_q),
-  .oe_wt_blocked       (oe_wt_blocked),
-  .oe_rt_blocked       (oe_rt_blocked),
-  .cu_oe_hold          (cu_oe_hold),
-  .cu_all_abort        (cu_all_abort),
-  .oe_wt_abort_vec     (oe_wt_abort_vec),
-  .wr_live_q           (wr_live_q),
-  .rd_live_q           (rd_live_q),
-  .wr_relaxed_q        (wr_relaxed_q),
-  .wr_stream_q         (wr_stream_q),
-  .wr_line_addr_q      (wr_line_addr_q),
-  .rd_line_addr_q      (rd_line_addr_q),
-  .wr_retire           (wr_retire),
-  .rd_release_onehot   (rd_release_onehot),
-  .pick_onehot         (pick_onehot),
-  .picked_q            (picked_q),
-  .choose_abort        (u_commit_select.choose_abort),
-  .row_q               (u_age_matrix.row_q),
-  .fence_valid_q       (u_fence.u_fence_queue.valid_q),
-  .fence_insert        (u_fence.u_fence_queue.insert_onehot),
-  .fence_stream_q      (u_fence.u_fence_queue.stream_q),
-  .fence_insert_stream (u_fence.u_fence_queue.insert_stream),
-  .fence_q             (u_fence.u_fence_queue.fence_q),
-  .strict_push         (u_fence.strict_push),
-  .strict_level        (8'(u_fence.ready_count_q) + 8'(u_fence.waiting_count_q)),
-  .relaxed_push        (u_fence.u_relaxed_fifo.in_valid),
-  .relaxed_ready       (u_fence.u_relaxed_fifo.in_ready),
-  .wr_tail_q           (u_hazard_cam.wr_tail_q),
-  .rd_tail_q           (u_hazard_cam.rd_tail_q),
-  .wr_tail_by_wr       (u_hazard_cam.wr_tail_by_wr),
-  .rd_tail_by_wr       (u_hazard_cam.rd_tail_by_wr),
-  .wr_tail_by_rd       (u_hazard_cam.wr_tail_by_rd),
-  .rd_tail_by_rd       (u_hazard_cam.rd_tail_by_rd)
+  .clk                   (clk),
+  .rst_n                 (rst_n),
+  .fe_all_wburst_alloc   (fe_all_wburst_alloc),
+  .fe_all_wr_alloc       (fe_all_wr_alloc),
+  .fe_all_rd_alloc       (fe_all_rd_alloc),
+  .fe_all_rburst_alloc   (fe_all_rburst_alloc),
+  .oe_fe_rburst_release  (oe_fe_rburst_release),
+  .wt_oe_cmp_ok_vec      (wt_oe_cmp_ok_vec),
+  .wt_oe_abort_ack_vec   (wt_oe_abort_ack_vec),
+  .wt_oe_drop_retire     (wt_oe_drop_retire),
+  .rt_oe_release         (rt_oe_release),
+  .fp_oe_ack_credit_ok   (fp_oe_ack_credit_ok),
+  .oe_all_ack_q          (oe_all_ack_q),
+  .oe_wt_blocked         (oe_wt_blocked),
+  .oe_rt_blocked         (oe_rt_blocked),
+  .cu_oe_hold            (cu_oe_hold),
+  .cu_all_abort          (cu_all_abort),
+  .oe_wt_abort_vec       (oe_wt_abort_vec),
+  .wr_live_q             (wr_live_q),
+  .rd_live_q             (rd_live_q),
+  .wr_relaxed_q          (wr_relaxed_q),
+  .wr_stream_q           (wr_stream_q),
+  .wr_line_addr_q        (wr_line_addr_q),
+  .rd_line_addr_q        (rd_line_addr_q),
+  .wr_retire             (wr_retire),
+  .rd_release_onehot     (rd_release_onehot),
+  .pick_onehot           (pick_onehot),
+  .picked_q              (picked_q),
+  .choose_abort          (u_commit_select.choose_abort),
+  .row_q                 (u_age_matrix.row_q),
+  .fence_valid_q         (u_fence.u_fence_queue.valid_q),
+  .fence_insert          (u_fence.u_fence_queue.insert_onehot),
+  .fence_stream_q        (u_fence.u_fence_queue.stream_q),
+  .fence_insert_stream   (u_fence.u_fence_queue.insert_stream),
+  .fence_q               (u_fence.u_fence_queue.fence_q),
+  .strict_push           (u_fence.strict_push),
+  .strict_level          (8'(u_fence.ready_count_q) + 8'(u_fence.waiting_count_q)),
+  .relaxed_push          (u_fence.u_relaxed_fifo.in_valid),
+  .relaxed_ready         (u_fence.u_relaxed_fifo.in_ready),
+  .wr_tail_q             (u_hazard_cam.wr_tail_q),
+  .rd_tail_q             (u_hazard_cam.rd_tail_q),
+  .wr_tail_by_wr         (u_hazard_cam.wr_tail_by_wr),
+  .rd_tail_by_wr         (u_hazard_cam.rd_tail_by_wr),
+  .wr_tail_by_rd         (u_hazard_cam.wr_tail_by_rd),
+  .rd_tail_by_rd         (u_hazard_cam.rd_tail_by_rd)
 );

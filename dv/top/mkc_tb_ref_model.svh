@@ -34,6 +34,8 @@ class mkc_tb_request;
   int           slice;
   longint       cycle;
   bit           refused;   // waiting for its resend
+  bit           delayed;   // the home holds its response back
+  longint       arrival;   // when the held response comes, -1 for never
 endclass
 
 class mkc_tb_ref_model;
@@ -134,10 +136,15 @@ class mkc_tb_ref_model;
     stream_events[stream].push_back(event_item);
   endfunction
 
-  function string describe_mode_writes(int stream, longint cycle);
-    string text = "";
+  // The S_CTRL writes from the last one before the AW up to the B.
+  function string describe_mode_writes(int stream, longint accepted, longint now);
+    string  text = "";
+    longint from = -1;
     foreach (late_mode_writes[stream][position]) begin
-      if (late_mode_writes[stream][position].cycle < cycle - 60 || late_mode_writes[stream][position].cycle > cycle + 20) continue;
+      if (late_mode_writes[stream][position].cycle < accepted) from = late_mode_writes[stream][position].cycle;
+    end
+    foreach (late_mode_writes[stream][position]) begin
+      if (late_mode_writes[stream][position].cycle < from || late_mode_writes[stream][position].cycle > now) continue;
       text = {text, $sformatf("\n    S_CTRL[%0d] <= %0d in cycle %0d", stream, late_mode_writes[stream][position].value,
                               late_mode_writes[stream][position].cycle)};
     end
@@ -299,7 +306,7 @@ class mkc_tb_ref_model;
           if (op.req_cycle >= 0 || !op.may_drop) begin
             mkc_tb_error($sformatf("late-mode B of %s (AW cycle %0d) before the acknowledge of %s%s",
                                    burst.describe(), burst.addr_cycle, op.describe(),
-                                   describe_mode_writes(burst.stream, burst.addr_cycle)));
+                                   describe_mode_writes(burst.stream, burst.addr_cycle, cycle)));
             early = 1;
           end else begin
             op.must_not_send = 1;
@@ -588,11 +595,11 @@ class mkc_tb_ref_model;
         bit nosnoop = (request.opcode == FAB_RD_NOSNOOP);
         if (candidate.nosnoop != nosnoop || candidate.relaxed != request.relaxed) continue;
         if (candidate.burst.addr_cycle >= cycle) continue;
+        count++;
         if (!candidate.relaxed && !fence_clear(candidate, cycle)) continue;
         if (candidate.required_write != null && candidate.required_write.ack_cycle < 0 &&
             !candidate.required_write.may_drop && !candidate.relaxed) continue;
         if (chosen < 0) chosen = position;
-        count++;
       end
     end
     if (chosen < 0) begin
@@ -686,6 +693,7 @@ class mkc_tb_ref_model;
     op.req_cycle  = request.cycle;
     op.data_cycle = cycle;
     tag_op[tag]   = op;
+    if (request.delayed) apply_timeout(op, request);
     if (op.must_not_send) begin
       mkc_tb_error($sformatf("%s reached the fabric after a younger write of its stream committed",
                              op.describe()));
@@ -855,33 +863,30 @@ class mkc_tb_ref_model;
     end
   endfunction
 
-  // Responses held back by the home: the write may time out inside the specified window.
+  // Responses held back by the home. A write is only known once its data has arrived, so the
+  // timeout window is worked out when the op is linked to its tag.
   function void response_delayed(int tag, longint arrival, longint cycle);
-    mkc_tb_request request;
-    mkc_tb_line_op op;
-    int            ticks;
-    int            trackers;
-    longint        low;
-    longint        high;
     if (!requests.exists(tag)) return;
-    request  = requests[tag];
-    ticks    = timeout_at(tag_stream(tag), request.cycle);
-    trackers = request.is_write ? cfg.num_wr_trackers : cfg.num_rd_trackers;
+    requests[tag].delayed = 1;
+    requests[tag].arrival = arrival;
+    if (tag_op.exists(tag)) apply_timeout(tag_op[tag], requests[tag]);
+  endfunction
+
+  // The tracker times out somewhere in [t0 + 256 T, t0 + 256 (T + 2) + N], and a response
+  // before the window start always wins.
+  function void apply_timeout(mkc_tb_line_op op, mkc_tb_request request);
+    int     ticks    = timeout_at(op.stream, request.cycle);
+    int     trackers = request.is_write ? cfg.num_wr_trackers : cfg.num_rd_trackers;
+    longint low;
+    longint high;
+    longint arrival  = request.arrival;
     if (ticks == 0) return;
     low  = request.cycle + 256 * ticks;
     high = request.cycle + 256 * (ticks + 2) + trackers;
     if (arrival >= 0 && arrival < low) return;
-    if (tag_op.exists(tag)) begin
-      op = tag_op[tag];
-      op.timeout_possible = 1;
-      if (request.is_write) add_failure(op, low, (arrival >= 0 && arrival < high) ? arrival : high,
-                                        arrival < 0 || arrival > high);
-    end
-  endfunction
-
-  function int tag_stream(int tag);
-    if (tag_op.exists(tag)) return tag_op[tag].stream;
-    return 0;
+    op.timeout_possible = 1;
+    if (request.is_write) add_failure(op, low, (arrival >= 0 && arrival < high) ? arrival : high,
+                                      arrival < 0 || arrival > high);
   endfunction
 
   // END OF TEST

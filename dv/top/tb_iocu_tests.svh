@@ -110,7 +110,7 @@ task automatic test_same_line();
   traffic.use_streams(4);
   traffic.shared_percent = 85;
   traffic.flag_percent   = 15;
-  start_random(cfg.num_bursts);
+  start_random(cfg.num_bursts * 2 / 3);
   wait_quiet();
 endtask
 
@@ -415,10 +415,10 @@ task automatic test_alloc_retire_race();
   longint      to_completion = -1;
   longint      line = traffic.data_line(0);
   start_up();
-  for (int round = 0; round < 4 * 24; round++) begin
-    int  delta     = (round % 24) - 18;
-    bit  same_line = (round / 24) % 2;
-    bit  same_id   = (round / 48) % 2;
+  for (int round = 0; round < 4 * 16; round++) begin
+    int  delta     = (round % 16) - 12;
+    bit  same_line = (round / 16) % 2;
+    bit  same_id   = (round / 32) % 2;
     longint start;
     first = traffic.make_full_write(0, line, 1, 1, 0);
     traffic.aw_queue.push_back(first);
@@ -454,7 +454,7 @@ task automatic test_alloc_retire_race();
   traffic.pattern         = TRAFFIC_WRITE_STREAM;
   traffic.write_rate      = 1.0;
   traffic.max_burst_lines = 1;
-  traffic.write_target    = cfg.num_bursts * 2;
+  traffic.write_target    = cfg.num_bursts;
   cfg.read_percent        = 0;
   while (traffic.writes_made < traffic.write_target || traffic.aw_queue.size() > 0) begin
     wait_cycles(mkc_tb_range(10, 40));

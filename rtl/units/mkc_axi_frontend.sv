@@ -376,6 +376,69 @@ module mkc_axi_frontend
     .sec_event_q         (fe_cu_err[0])
   );
 
+  // AW AHEAD OF AR
+  // The ordering engine counts a write burst for the read fences when it leaves the AW skid
+  // buffer, so a strict AR leaves its own skid buffer only once every AW handshaken before it,
+  // or in the same cycle, has left. Each AR in the skid buffer keeps the number of such AWs
+  // still held. Relaxed and error ARs need no count and do not wait.
+  localparam int unsigned SKID_ENTRIES = 2;
+  localparam int unsigned SKID_COUNT_W = 2;
+
+  typedef logic [SKID_COUNT_W-1:0] skid_count_t;
+
+  logic        aw_handshake;
+  logic        ar_handshake;
+  skid_count_t aw_held_q;                      // AWs in the AW skid buffer
+  skid_count_t aw_held_d;
+  skid_count_t ar_held_q;                      // ARs in the AR skid buffer
+  skid_count_t ar_slot;
+  skid_count_t ar_ahead_q [SKID_ENTRIES];      // older AWs still held, per AR, output first
+  skid_count_t ar_ahead_aged [SKID_ENTRIES];
+  skid_count_t ar_ahead_d [SKID_ENTRIES];
+  logic        ar_after_aw;
+
+  assign aw_handshake = axi_awvalid & axi_awready;
+  assign ar_handshake = axi_arvalid & axi_arready;
+  assign aw_held_d    = aw_held_q + skid_count_t'(aw_handshake) - skid_count_t'(aw_take);
+  assign ar_slot      = ar_held_q - skid_count_t'(ar_take);
+
+  // An AW that leaves is the oldest one held, so it counts against every waiting AR.
+  always_comb begin
+    for (int unsigned k = 0; k < SKID_ENTRIES; k++) begin
+      ar_ahead_aged[k] = ar_ahead_q[k] - skid_count_t'(aw_take && (ar_ahead_q[k] != '0));
+    end
+    ar_ahead_d[0] = ar_take ? ar_ahead_aged[1] : ar_ahead_aged[0];
+    ar_ahead_d[1] = ar_ahead_aged[1];
+    if (ar_handshake) begin
+      ar_ahead_d[ar_slot[0]] = aw_held_d;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_held_q <= '0;
+      ar_held_q <= '0;
+      for (int unsigned k = 0; k < SKID_ENTRIES; k++) begin
+        ar_ahead_q[k] <= '0;
+      end
+    end else begin
+      if (aw_handshake | aw_take) begin
+        aw_held_q <= aw_held_d;
+      end
+      if (ar_handshake | ar_take) begin
+        ar_held_q <= ar_slot + skid_count_t'(ar_handshake);
+      end
+      if (ar_handshake | ar_take | aw_take) begin
+        for (int unsigned k = 0; k < SKID_ENTRIES; k++) begin
+          ar_ahead_q[k] <= ar_ahead_d[k];
+        end
+      end
+    end
+  end
+
+  // An AW leaving in the same cycle is counted ahead of the AR by the ordering engine.
+  assign ar_after_aw = (ar_ahead_q[0] == '0) | ((ar_ahead_q[0] == skid_count_t'(1)) & aw_take);
+
   // READ BURST ACCEPT
   // An AR with a bad stream waits while an AW with a bad stream is pending,
   // because both would log on the one range error port.
@@ -387,7 +450,9 @@ module mkc_axi_frontend
   assign ar_stream   = ar_out.user[AXUSER_STREAM_LSB+:STREAM_W];
   assign ar_in_range = 32'(ar_stream) < NUM_STREAMS;
   assign ar_err      = ~stream_normal(ar_stream, cu_all_stream_state);
-  assign ar_take     = ar_valid & rt_fe_burst_free_valid & (ar_in_range | aw_in_range | ~aw_valid);
+  assign ar_take     = ar_valid & rt_fe_burst_free_valid
+                     & (ar_out.user[AXUSER_RO_BIT] | ar_err | ar_after_aw)
+                     & (ar_in_range | aw_in_range | ~aw_valid);
   assign ar_burst    = mkc_fe_decode(ar_out.addr, ar_out.len, ar_out.size, ar_out.burst, ar_out.user,
                                LANE_BITS, rt_fe_burst_free_idx, ar_err);
 

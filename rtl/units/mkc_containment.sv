@@ -255,12 +255,25 @@ module mkc_containment
     end
   end
 
-  // A send to the scanned tag in this cycle rewrites its deadline, so it cannot fire.
-  assign cu_wt_timeout.valid = wt_cu_wait_vec[wr_scan_q] & wr_armed_q[wr_scan_q]
-                               & deadline_passed(now_q, wr_deadline_q[wr_scan_q])
-                               & ~(fp_all_wr_req_sent.valid
-                                   & (fp_all_wr_req_sent.tag == mkc_idx_t'(wr_scan_q)));
-  assign cu_wt_timeout.tag   = mkc_idx_t'(wr_scan_q);
+  // The compare is registered to keep the deadline mux off the hold path; the tag must
+  // still be waiting when the registered timeout is presented.
+  logic                wr_fire_q;
+  logic [WR_PTR_W-1:0] wr_fire_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_fire_q     <= 1'b0;
+      wr_fire_tag_q <= '0;
+    end else begin
+      wr_fire_q     <= wt_cu_wait_vec[wr_scan_q] & wr_armed_q[wr_scan_q]
+                       & deadline_passed(now_q, wr_deadline_q[wr_scan_q])
+                       & (rg_cu_timeout[oe_all_wr_stream[wr_scan_q][STREAM_IDX_W-1:0]] != '0);
+      wr_fire_tag_q <= wr_scan_q;
+    end
+  end
+
+  assign cu_wt_timeout.valid = wr_fire_q & wt_cu_wait_vec[wr_fire_tag_q];
+  assign cu_wt_timeout.tag   = mkc_idx_t'(wr_fire_tag_q);
 
   // READ DEADLINES
   deadline_t                  rd_deadline_q [NUM_RD_TRACKERS];
@@ -294,11 +307,23 @@ module mkc_containment
     end
   end
 
-  assign cu_rt_timeout.valid = rt_cu_wait_vec[rd_scan_q] & rd_armed_q[rd_scan_q]
-                               & deadline_passed(now_q, rd_deadline_q[rd_scan_q])
-                               & ~(fp_all_rd_req_sent.valid
-                                   & (fp_all_rd_req_sent.tag == mkc_idx_t'(rd_scan_q)));
-  assign cu_rt_timeout.tag   = mkc_idx_t'(rd_scan_q);
+  logic                rd_fire_q;
+  logic [RD_PTR_W-1:0] rd_fire_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_fire_q     <= 1'b0;
+      rd_fire_tag_q <= '0;
+    end else begin
+      rd_fire_q     <= rt_cu_wait_vec[rd_scan_q] & rd_armed_q[rd_scan_q]
+                       & deadline_passed(now_q, rd_deadline_q[rd_scan_q])
+                       & (rg_cu_timeout[oe_all_rd_stream[rd_scan_q][STREAM_IDX_W-1:0]] != '0);
+      rd_fire_tag_q <= rd_scan_q;
+    end
+  end
+
+  assign cu_rt_timeout.valid = rd_fire_q & rt_cu_wait_vec[rd_fire_tag_q];
+  assign cu_rt_timeout.tag   = mkc_idx_t'(rd_fire_tag_q);
 
   // EVENT STAGE
   // Every event is registered once; counters, status and the per-stream counts work from

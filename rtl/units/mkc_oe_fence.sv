@@ -1,4 +1,4 @@
-// Read burst release: write burst counts, strict read FIFO, fence queue and relaxed FIFO.
+// Read burst release: write burst counts, strict FIFO, fence queue, relaxed FIFO and ID order.
 module mkc_oe_fence
   import mkc_pkg::*;
 #(
@@ -14,6 +14,7 @@ module mkc_oe_fence
   input  logic                       wburst_split,  // last line op of a write burst
   input  logic                       rburst_valid,
   input  mkc_idx_t                   rburst_burst,
+  input  mkc_axi_id_t                rburst_id,
   input  mkc_stream_t                rburst_stream,
   input  logic                       rburst_relaxed,
   input  logic                       rburst_err,
@@ -74,7 +75,11 @@ module mkc_oe_fence
 
   // STRICT FIFO
   // Entries between head and reached have seen their write bursts fully split, and entries
-  // from reached to tail still wait. Only the entry at the reached pointer is compared.
+  // from reached to tail still wait. Only the entry at the reached pointer is compared. A
+  // relaxed or error burst that has to wait behind an older burst of its ID (see ORDER BY ID)
+  // goes through here too, unfenced: it has no write count and no fence.
+  logic               unfenced;
+  logic               divert;
   logic               strict_push;
   logic               strict_pop;
   logic               strict_reach;
@@ -86,6 +91,7 @@ module mkc_oe_fence
   mkc_idx_t           strict_burst_q [NR];
   mkc_stream_t        strict_stream_q [NR];
   count_t             strict_target_q [NR];
+  logic [NR-1:0]      strict_unfenced_q;
   logic [NR-1:0]      strict_err_q;
   count_t             reach_distance;
   logic               head_err;
@@ -95,10 +101,12 @@ module mkc_oe_fence
     return (ptr == PTR_W'(NR - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
-  assign strict_push = rburst_valid & ~rburst_relaxed & ~rburst_err;
+  assign unfenced    = rburst_relaxed | rburst_err;
+  assign strict_push = rburst_valid & (~unfenced | divert);
 
   assign reach_distance = wburst_split_q - strict_target_q[reached_q];
-  assign strict_reach   = (waiting_count_q != '0) & ~reach_distance[COUNT_W-1];
+  assign strict_reach   = (waiting_count_q != '0)
+                        & (strict_unfenced_q[reached_q] | ~reach_distance[COUNT_W-1]);
 
   assign head_err   = strict_err_q[head_q];
   assign strict_pop = (ready_count_q != '0) & fence_insert_ready;
@@ -137,15 +145,22 @@ module mkc_oe_fence
     end
   end
 
-  // Abort marks reach every waiting entry of the stream, including one pushed this cycle.
+  // Abort marks reach every waiting fenced entry of the stream, including one pushed this
+  // cycle. Relaxed entries are left to the front end, which marks them when it splits them.
+  logic push_abort;
+
+  assign push_abort = ~unfenced & abort_valid & (abort_stream == rburst_stream);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      strict_err_q <= '0;
+      strict_unfenced_q <= '0;
+      strict_err_q      <= '0;
     end else begin
       for (int unsigned k = 0; k < NR; k++) begin
         if (strict_push && (tail_q == PTR_W'(k))) begin
-          strict_err_q[k] <= abort_valid & (abort_stream == rburst_stream);
-        end else if (abort_valid && (strict_stream_q[k] == abort_stream)) begin
+          strict_unfenced_q[k] <= unfenced;
+          strict_err_q[k]      <= rburst_err | push_abort;
+        end else if (abort_valid && !strict_unfenced_q[k] && (strict_stream_q[k] == abort_stream)) begin
           strict_err_q[k] <= 1'b1;
         end
       end
@@ -153,37 +168,43 @@ module mkc_oe_fence
   end
 
   // FENCE QUEUE
-  logic        fence_valid;
-  mkc_idx_t    fence_burst;
-  mkc_stream_t fence_stream;
-  logic        fence_err;
-  logic        take_fence;
+  logic          fence_valid;
+  mkc_idx_t      fence_burst;
+  mkc_stream_t   fence_stream;
+  logic          fence_unfenced;
+  logic          fence_err;
+  logic          take_fence;
+  logic [NR-1:0] order_wait_q;    // an older burst of its ID is unreleased
 
   mkc_oe_fence_queue #(
     .NUM_WR_TRACKERS (NUM_WR_TRACKERS),
+    .NUM_RD_TRACKERS (NR),
     .NUM_STREAMS     (NUM_STREAMS),
     .DEPTH           (FENCE_DEPTH)
   ) u_fence_queue (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .insert_valid   (ready_count_q != '0),
-    .insert_burst   (strict_burst_q[head_q]),
-    .insert_stream  (strict_stream_q[head_q]),
-    .insert_err     (head_err),
-    .insert_ready   (fence_insert_ready),
-    .wr_stream_q    (wr_stream_q),
-    .wr_live_q      (wr_live_q),
-    .wr_picked_q    (wr_picked_q),
-    .wr_retire      (wr_retire),
-    .cmp_ok_vec     (cmp_ok_vec),
-    .hold           (hold),
-    .abort_valid    (abort_valid),
-    .abort_stream   (abort_stream),
-    .release_valid  (fence_valid),
-    .release_burst  (fence_burst),
-    .release_stream (fence_stream),
-    .release_err    (fence_err),
-    .release_take   (take_fence)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .insert_valid     (ready_count_q != '0),
+    .insert_burst     (strict_burst_q[head_q]),
+    .insert_stream    (strict_stream_q[head_q]),
+    .insert_unfenced  (strict_unfenced_q[head_q]),
+    .insert_err       (head_err),
+    .insert_ready     (fence_insert_ready),
+    .wr_stream_q      (wr_stream_q),
+    .wr_live_q        (wr_live_q),
+    .wr_picked_q      (wr_picked_q),
+    .wr_retire        (wr_retire),
+    .cmp_ok_vec       (cmp_ok_vec),
+    .hold             (hold),
+    .abort_valid      (abort_valid),
+    .abort_stream     (abort_stream),
+    .burst_wait       (order_wait_q),
+    .release_valid    (fence_valid),
+    .release_burst    (fence_burst),
+    .release_stream   (fence_stream),
+    .release_unfenced (fence_unfenced),
+    .release_err      (fence_err),
+    .release_take     (take_fence)
   );
 
   // RELAXED FIFO
@@ -202,7 +223,7 @@ module mkc_oe_fence
   ) u_relaxed_fifo (
     .clk       (clk),
     .rst_n     (rst_n),
-    .in_valid  (rburst_valid & (rburst_relaxed | rburst_err)),
+    .in_valid  (rburst_valid & unfenced & ~divert),
     .in_ready  (),
     .in_data   (relaxed_in),
     .out_valid (relaxed_valid),
@@ -241,6 +262,78 @@ module mkc_oe_fence
     end
   end
 
+  // ORDER BY ID
+  // rt returns the bursts of one AXI ID in acceptance order and holds each read tag until its
+  // beats have left, and fe splits the bursts one after the other in release order. A burst
+  // released ahead of an older one of its ID could therefore take every tag and starve it, so
+  // each burst in the fence queue waits until the older burst of its ID has been released. The
+  // relaxed FIFO never waits, so an unfenced burst joins the strict FIFO when the youngest
+  // unreleased burst of its ID is already on that path.
+  logic [NR-1:0] order_tail_q;      // youngest unreleased burst of its ID
+  logic [NR-1:0] order_fenced_q;    // waits on the strict FIFO and fence queue path
+  mkc_axi_id_t   order_id_q [NR];
+  mkc_idx_t      order_pred_q [NR];
+  logic [NR-1:0] order_alloc_onehot;
+  logic          take_valid;
+  mkc_idx_t      take_burst;
+  logic [NR-1:0] take_onehot;
+  logic [NR-1:0] id_match;
+  mkc_idx_t      pred_index;
+
+  assign take_valid  = take_fence | take_relaxed;
+  assign take_burst  = take_fence ? fence_burst : relaxed_out.burst;
+  assign take_onehot = take_valid ? (NR'(1) << take_burst) : '0;
+
+  assign order_alloc_onehot = rburst_valid ? (NR'(1) << rburst_burst) : '0;
+
+  // Tail match from next-cycle state: a burst released in this cycle no longer counts.
+  always_comb begin
+    pred_index = '0;
+    for (int unsigned k = 0; k < NR; k++) begin
+      id_match[k] = order_tail_q[k] & ~take_onehot[k] & (order_id_q[k] == rburst_id);
+      if (id_match[k]) begin
+        pred_index |= IDX_W'(k);
+      end
+    end
+  end
+
+  assign divert = unfenced & (|(id_match & order_fenced_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_tail_q   <= '0;
+      order_fenced_q <= '0;
+      order_wait_q   <= '0;
+    end else begin
+      for (int unsigned k = 0; k < NR; k++) begin
+        if (order_alloc_onehot[k]) begin
+          order_tail_q[k]   <= 1'b1;
+          order_fenced_q[k] <= ~unfenced | divert;
+          order_wait_q[k]   <= |id_match;
+        end else begin
+          if (take_onehot[k]) begin
+            order_fenced_q[k] <= 1'b0;
+          end
+          if (take_onehot[k] || (rburst_valid && id_match[k])) begin
+            order_tail_q[k] <= 1'b0;
+          end
+          if (take_valid && (order_pred_q[k] == take_burst)) begin
+            order_wait_q[k] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned k = 0; k < NR; k++) begin
+      if (order_alloc_onehot[k]) begin
+        order_id_q[k]   <= rburst_id;
+        order_pred_q[k] <= pred_index;
+      end
+    end
+  end
+
   // STREAM BUSY
   // One counter per stream of strict bursts between acceptance and release.
   localparam int unsigned BUSY_W = $clog2(NR + 1);
@@ -251,8 +344,8 @@ module mkc_oe_fence
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
-      busy_up[s]   = strict_push & (rburst_stream == STREAM_W'(s));
-      busy_down[s] = take_fence & (fence_stream == STREAM_W'(s));
+      busy_up[s]   = strict_push & ~unfenced & (rburst_stream == STREAM_W'(s));
+      busy_down[s] = take_fence & ~fence_unfenced & (fence_stream == STREAM_W'(s));
     end
   end
 

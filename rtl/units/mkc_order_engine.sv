@@ -84,7 +84,7 @@ module mkc_order_engine
                            fe_all_wburst_alloc.stream, fe_all_wburst_alloc.relaxed,
                            fe_all_wburst_alloc.nosnoop, fe_all_wburst_alloc.err,
                            fe_all_wr_alloc.nosnoop, fe_all_wr_alloc.burst,
-                           fe_all_rburst_alloc.id, fe_all_rburst_alloc.nosnoop,
+                           fe_all_rburst_alloc.nosnoop,
                            fe_all_rd_alloc.nosnoop, fe_all_rd_alloc.burst, fe_all_rd_alloc.last,
                            fe_all_rd_alloc.first_row, fe_all_rd_alloc.beats_first,
                            fe_all_rd_alloc.beats_second};
@@ -172,6 +172,7 @@ module mkc_order_engine
     .wburst_split   (fe_all_wr_alloc.valid & fe_all_wr_alloc.last),
     .rburst_valid   (fe_all_rburst_alloc.valid),
     .rburst_burst   (fe_all_rburst_alloc.burst),
+    .rburst_id      (fe_all_rburst_alloc.id),
     .rburst_stream  (fe_all_rburst_alloc.stream),
     .rburst_relaxed (fe_all_rburst_alloc.relaxed),
     .rburst_err     (fe_all_rburst_alloc.err),

@@ -48,7 +48,7 @@ module mkc_regs
     ACCESS_WO
   } access_e;
 
-  localparam logic [15:0] INT_BITS = 16'h9FFF;  // error types 0..12 and log overflow
+  localparam logic [15:0] INT_STATUS_BITS = 16'h9FFF;  // error types 0..12 and log overflow
   localparam logic [6:0]  STREAM_BLOCK_BASE = 7'(REG_STREAM_BASE / STREAM_STRIDE);
 
   access_e                access;
@@ -110,7 +110,7 @@ module mkc_regs
         end
         REG_INT_STATUS: begin
           access     = ACCESS_RO;
-          read_value = {16'h0, cu_rg_int_status & INT_BITS};
+          read_value = {16'h0, cu_rg_int_status & INT_STATUS_BITS};
         end
         REG_INT_MASK: begin
           access     = ACCESS_RW;
@@ -207,7 +207,7 @@ module mkc_regs
   assign apb_prdata  = prdata_q;
   assign apb_pslverr = pslverr_q;
 
-  // Protection attributes are not checked, every access is allowed.
+  // Protection attributes are ignored.
   assign unused_pprot = apb_pprot;
 
   // WRITES
@@ -228,7 +228,7 @@ module mkc_regs
     if (!rst_n) begin
       int_mask_q <= INT_MASK_RESET;
     end else if (write_en && (apb_paddr == REG_INT_MASK)) begin
-      int_mask_q <= ((int_mask_q & ~write_mask) | write_value) & INT_BITS;
+      int_mask_q <= (int_mask_q & ~write_mask) | write_value;
     end
   end
 
@@ -257,7 +257,7 @@ module mkc_regs
     cmd_d = '0;
     if (write_en) begin
       cmd_d.log_pop   = (apb_paddr == REG_LOG_POP);
-      cmd_d.int_clear = (apb_paddr == REG_INT_CLEAR) ? (write_value & INT_BITS) : '0;
+      cmd_d.int_clear = (apb_paddr == REG_INT_CLEAR) ? write_value : '0;
       for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
         if (stream_hit && (stream_index == STREAM_W'(s)) && (stream_offset == SREG_CMD)) begin
           cmd_d.drain[s]    = write_value[0];

@@ -7,6 +7,7 @@ package mkc_oe_tb_pkg;
   typedef bit [MAX_TRACKERS-1:0] tag_vec_t;
 
   typedef class oe_wburst;
+  typedef class oe_rburst;
 
   // STIMULUS OBJECTS
   class oe_write;
@@ -32,11 +33,13 @@ package mkc_oe_tb_pkg;
   endclass
 
   class oe_read;
-    int     tag;
-    longint line;
-    bit     sent;
-    bit     hold_data;
-    bit     released;
+    int       tag;
+    longint   line;
+    oe_rburst burst;
+    bit       sent;
+    bit       hold_data;
+    bit       released;
+    bit       freed;          // R beats sent, tag back with the read tracker
   endclass
 
   class oe_wburst;
@@ -69,9 +72,12 @@ package mkc_oe_tb_pkg;
   class oe_rburst;
     int       uid;
     int       index;
+    int       id;             // AXI ID
     int       stream;
     bit       relaxed;
     bit       err;
+    bit       fenced;         // released through the fence path
+    bit       settled;        // path known
     bit       marked;         // marked by the front end while held there
     longint   lines[$];
     int       split_count;
@@ -104,6 +110,7 @@ package mkc_oe_tb_pkg;
     int        broadcasts[MAX_STREAMS][$];
     oe_rburst  pending_reads[int];
     oe_rburst  relaxed_order[$];
+    oe_rburst  id_pending[int][$];              // unreleased bursts per AXI ID
     int        next_uid;
     string     errors[$];
 
@@ -177,20 +184,38 @@ package mkc_oe_tb_pkg;
     endfunction
 
     // A strict read waits for every write of every write burst of its stream accepted
-    // before it; bursts already resolved are dropped from the list.
+    // before it; bursts already resolved are dropped from the list. Every read burst also
+    // waits for the older bursts of its AXI ID.
     function void accept_rburst(oe_rburst b);
       oe_wburst keep[$];
       if (pending_reads.exists(b.index)) error($sformatf("read burst %0d accepted twice", b.index));
       pending_reads[b.index] = b;
-      if (b.relaxed || b.err) begin
-        relaxed_order.push_back(b);
-        return;
-      end
+      id_pending[b.id].push_back(b);
+      if (b.relaxed || b.err) return;
+      b.fenced  = 1;
+      b.settled = 1;
       foreach (open_wbursts[b.stream][k]) begin
         if (!open_wbursts[b.stream][k].resolved()) keep.push_back(open_wbursts[b.stream][k]);
       end
       open_wbursts[b.stream] = keep;
       b.earlier = keep;
+    endfunction
+
+    // Called once the releases of the acceptance cycle are known. A relaxed or error burst
+    // goes the fence path when the youngest older unreleased burst of its ID went that way,
+    // and otherwise joins the relaxed order.
+    function void settle_rburst(oe_rburst b);
+      oe_rburst older;
+      int       found[$];
+      if (b.settled) return;
+      b.settled = 1;
+      found = id_pending[b.id].find_first_index(x) with (x == b);
+      older = (found.size() > 0 && found[0] > 0) ? id_pending[b.id][found[0] - 1] : null;
+      if (older != null && older.fenced) begin
+        b.fenced = 1;
+      end else begin
+        relaxed_order.push_back(b);
+      end
     endfunction
 
     function void add_failure(oe_failure f);
@@ -282,6 +307,7 @@ package mkc_oe_tb_pkg;
     function void check_release(int index, bit err, int pick_cycle);
       oe_rburst b;
       bit       expect_err;
+      int       found[$];
       if (!pending_reads.exists(index)) begin
         error($sformatf("release of read burst %0d that is not waiting", index));
         return;
@@ -291,6 +317,19 @@ package mkc_oe_tb_pkg;
       b.released      = 1;
       b.release_err   = err;
       b.release_cycle = pick_cycle + 1;
+      if (!b.settled) error($sformatf("read burst %0d released in its acceptance cycle", index));
+      found = id_pending[b.id].find_first_index(x) with (x == b);
+      if (found.size() == 0 || found[0] != 0) begin
+        error($sformatf("read burst %0d (ID %0h) released ahead of an older burst of its ID", index, b.id));
+      end
+      if (found.size() > 0) id_pending[b.id].delete(found[0]);
+      if (id_pending[b.id].size() == 0) id_pending.delete(b.id);
+      if ((b.relaxed || b.err) && b.fenced) begin
+        if (err != b.err) begin
+          error($sformatf("unfenced read burst %0d released from the fence path with err=%0b", index, err));
+        end
+        return;
+      end
       if (b.relaxed || b.err) begin
         if (relaxed_order.size() == 0 || relaxed_order[0] != b) begin
           error($sformatf("relaxed read burst %0d released out of order", index));

@@ -103,6 +103,7 @@ module tb_order_engine
   int  reenable_min;
   int  reenable_max;
   int  lowest_tag;
+  int  id_pool;            // 0 gives every read burst its own AXI ID
 
   // NEIGHBOUR STATE
   oe_ref_model model;
@@ -117,6 +118,8 @@ module tb_order_engine
   oe_wburst    wsplit_q[$];
   oe_rburst    rstore[$];          // accepted and not fully split
   oe_rburst    rsplit_q[$];        // released by the engine, in release order
+  oe_rburst    id_order[int][$];   // unfinished read bursts per AXI ID, in acceptance order
+  oe_rburst    rburst_last;        // accepted last cycle, path not yet known
   oe_wburst    dir_aw_q[$];
   oe_rburst    dir_ar_q[$];
   bit          rb_index_used [NR];
@@ -214,6 +217,7 @@ module tb_order_engine
     reenable_min   = 20;
     reenable_max   = 100;
     lowest_tag     = 1;
+    id_pool        = 0;
   endfunction
 
   function automatic int pick_stream();
@@ -248,10 +252,15 @@ module tb_order_engine
     return b;
   endfunction
 
-  function automatic oe_rburst dir_ar(int stream, bit relaxed, longint lines[$]);
+  function automatic int read_id(int uid);
+    return (id_pool == 0) ? (uid % (1 << ID_W)) : urand(id_pool);
+  endfunction
+
+  function automatic oe_rburst dir_ar(int stream, bit relaxed, longint lines[$], int id = -1);
     oe_rburst b;
     b         = new();
     b.uid     = burst_uid++;
+    b.id      = (id >= 0) ? id : read_id(b.uid);
     b.stream  = stream;
     b.relaxed = relaxed;
     b.lines   = lines;
@@ -307,6 +316,37 @@ module tb_order_engine
     w_obj[tag].failed = 1;
     fail_q.push_back(f);
     fail_now.push_back(f);
+  endfunction
+
+  // READ RETURN ORDER
+  // The read tracker sends R beats per AXI ID in acceptance order and the lines of a burst in
+  // order, and frees a tag once its beats are out.
+  function automatic bit r_turn(oe_read r);
+    oe_rburst b;
+    b = r.burst;
+    if (!id_order.exists(b.id) || id_order[b.id][0] != b) return 0;
+    foreach (b.ops[k]) begin
+      if (b.ops[k] == r) return 1;
+      if (!b.ops[k].freed) return 0;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit r_finished(oe_rburst b);
+    if (b.split_count < b.lines.size()) return 0;
+    foreach (b.ops[k]) if (!b.ops[k].freed) return 0;
+    return 1;
+  endfunction
+
+  function automatic void retire_finished_reads();
+    int ids[$];
+    foreach (id_order[id]) ids.push_back(id);
+    foreach (ids[k]) begin
+      while (id_order[ids[k]].size() > 0 && r_finished(id_order[ids[k]][0])) begin
+        void'(id_order[ids[k]].pop_front());
+      end
+      if (id_order[ids[k]].size() == 0) id_order.delete(ids[k]);
+    end
   endfunction
 
   // DRIVE
@@ -502,6 +542,7 @@ module tb_order_engine
         int lines;
         b         = new();
         b.uid     = burst_uid++;
+        b.id      = read_id(b.uid);
         b.stream  = pick_stream();
         b.relaxed = urand(100) < p_relaxed;
         b.err     = urand(100) < p_accept_err;
@@ -516,7 +557,7 @@ module tb_order_engine
         b.accept_cycle  = cycle;
         rba.valid       = 1'b1;
         rba.burst       = mkc_idx_t'(b.index);
-        rba.id          = mkc_axi_id_t'(b.uid);
+        rba.id          = mkc_axi_id_t'(b.id);
         rba.stream      = mkc_stream_t'(b.stream);
         rba.relaxed     = b.relaxed;
         rba.err         = b.err;
@@ -547,6 +588,7 @@ module tb_order_engine
           r           = new();
           r.tag       = t;
           r.line      = b.lines[b.split_count];
+          r.burst     = b;
           r.hold_data = b.hold_data;
           b.ops.push_back(r);
           ralloc_now = r;
@@ -666,6 +708,10 @@ module tb_order_engine
         rsplit_q.push_back(b);
       end
     end
+
+    // the path of last cycle's read burst depends on the releases of that cycle
+    if (rburst_last != null) model.settle_rburst(rburst_last);
+    rburst_last = null;
 
     // stream busy, with one cycle of slack at either end
     for (int s = 0; s < NS; s++) begin
@@ -789,7 +835,11 @@ module tb_order_engine
       r_busy[ralloc_now.tag] = 1;
       last_progress          = cycle;
     end
-    if (rburst_now != null) model.accept_rburst(rburst_now);
+    if (rburst_now != null) begin
+      model.accept_rburst(rburst_now);
+      id_order[rburst_now.id].push_back(rburst_now);
+      rburst_last = rburst_now;
+    end
     if (rel.valid) last_progress = cycle;
 
     // failures and broadcasts
@@ -820,11 +870,13 @@ module tb_order_engine
         r.sent          = 1;
         r_data_cycle[t] = cycle + urange(rd_lat_min, rd_lat_max);
       end
-      if (r != null && r.released && cycle >= r_free_cycle[t]) begin
+      if (r != null && r.released && cycle >= r_free_cycle[t] && r_turn(r)) begin
+        r.freed   = 1;
         r_obj[t]  = null;
         r_busy[t] = 0;
       end
     end
+    retire_finished_reads();
 
     last_cmp_ok    = drv_cmp_ok;
     last_abort_ack = drv_abort_ack;
@@ -866,6 +918,8 @@ module tb_order_engine
     wsplit_q.delete();
     rstore.delete();
     rsplit_q.delete();
+    id_order.delete();
+    rburst_last = null;
     fail_q.delete();
     last_cmp_ok       = '0;
     last_abort_ack    = '0;
@@ -920,7 +974,8 @@ module tb_order_engine
   function automatic bit idle();
     return model.live_writes() == 0 && model.live_reads() == 0 && wsplit_q.size() == 0
         && rstore.size() == 0 && rsplit_q.size() == 0 && dir_aw_q.size() == 0
-        && dir_ar_q.size() == 0 && model.pending_reads.num() == 0 && fail_q.size() == 0;
+        && dir_ar_q.size() == 0 && model.pending_reads.num() == 0 && fail_q.size() == 0
+        && id_order.num() == 0;
   endfunction
 
   // Lets every outstanding operation finish; a hang is an error.
@@ -1218,6 +1273,38 @@ module tb_order_engine
     end
   endtask
 
+  // DIRECTED: ID ORDER
+  // A strict read waits on its fence while a younger burst of its AXI ID, with more lines
+  // than there are read tags, is accepted: relaxed on the same stream, then strict on another
+  // stream with no writes. Released first, the younger burst would hold every tag while the
+  // read tracker keeps its data back for the older one.
+  task automatic test_id_order();
+    announce("read release in ID order");
+    for (int variant = 0; variant < 2; variant++) begin
+      oe_wburst w;
+      oe_rburst older;
+      oe_rburst younger;
+      longint   lines[$];
+      knobs_quiet();
+      w = dir_aw(8 % NS, 1'b0, {pick_line()});
+      w.hold_completion = 1;
+      wait_allocated(w);
+      if (w.ops.size() < w.lines.size()) return;
+      wait_until_sent(w.ops[0]);
+      older = dir_ar(8 % NS, 1'b0, {pick_line()}, 77);
+      for (int k = 0; k < NR + 2; k++) lines.push_back(pick_line());
+      younger = dir_ar((variant == 0) ? 8 % NS : 9 % NS, variant == 0, lines, 77);
+      step(40);
+      if (younger.released) fail("read burst released ahead of an older burst of its ID");
+      w.ops[0].hold_completion  = 0;
+      w_cmp_cycle[w.ops[0].tag] = cycle + 1;
+      wait_idle("read release in ID order");
+      if (!older.released || !younger.released || younger.release_cycle <= older.release_cycle) begin
+        fail("read bursts of one ID not released in acceptance order");
+      end
+    end
+  endtask
+
   // RANDOM TRAFFIC
   function automatic void random_profile(string name);
     knobs_quiet();
@@ -1233,25 +1320,35 @@ module tb_order_engine
         p_relaxed = 20; p_accept_err = 2; p_cmp_err = 4; p_fail_wait = 20;
         p_credit = 90; active_streams = 8; line_pool = 4096;
         lat_min = 2; lat_max = 40; rd_lat_min = 2; rd_lat_max = 30; data_max = 8;
+        id_pool = 8;
       end
       "hazard": begin
         p_aw = 40; p_ar = 50; p_split = 80; p_rsplit = 80; p_send = 50;
         p_relaxed = 30; p_accept_err = 2; p_cmp_err = 8; p_fail_wait = 20;
         p_credit = 80; active_streams = 3; line_pool = 8;
         lat_min = 1; lat_max = 20; rd_lat_min = 1; rd_lat_max = 20; data_max = 4;
+        id_pool = 4;
       end
       "errors": begin
         p_aw = 50; p_ar = 30; p_split = 90; p_rsplit = 90; p_send = 80;
         p_relaxed = 25; p_accept_err = 5; p_cmp_err = 40; p_fail_wait = 200;
         p_credit = 70; active_streams = 4; line_pool = 64;
         lat_min = 2; lat_max = 30; rd_lat_min = 2; rd_lat_max = 20; data_max = 6;
-        reenable_min = 5; reenable_max = 60;
+        reenable_min = 5; reenable_max = 60; id_pool = 4;
       end
       "fences": begin
         p_aw = 30; p_ar = 70; p_split = 100; p_rsplit = 100; p_send = 100;
         p_relaxed = 5; p_accept_err = 0; p_cmp_err = 2; p_fail_wait = 10;
         p_credit = 95; active_streams = 2; line_pool = 0;
         lat_min = 40; lat_max = 160; rd_lat_min = 2; rd_lat_max = 10; data_max = 2;
+        id_pool = 2;
+      end
+      "ids": begin
+        p_aw = 30; p_ar = 70; p_split = 100; p_rsplit = 100; p_send = 100;
+        p_relaxed = 40; p_accept_err = 3; p_cmp_err = 2; p_fail_wait = 10;
+        p_credit = 95; active_streams = 3; line_pool = 0; max_lines = 12;
+        lat_min = 20; lat_max = 120; rd_lat_min = 2; rd_lat_max = 10; data_max = 2;
+        id_pool = 2;
       end
       default: begin
         p_aw = 60; p_ar = 60; p_split = 100; p_rsplit = 100; p_send = 100;
@@ -1358,6 +1455,7 @@ module tb_order_engine
     test_snapshot_at_completion();
     test_lookup_at_leave();
     test_error_keeps_fence();
+    test_id_order();
 
     if (cov_alloc_retire == 0) fail("no allocation in the retire cycle of its stream");
     if (cov_alloc_pick == 0) fail("no allocation in the pick cycle of its stream");
@@ -1371,6 +1469,7 @@ module tb_order_engine
     test_random("hazard", cycles);
     test_random("errors", cycles);
     test_random("fences", cycles / 2);
+    test_random("ids", cycles / 2);
 
     $display("COVER alloc_at_retire %0d alloc_at_pick %0d alloc_at_drop %0d", cov_alloc_retire,
              cov_alloc_pick, cov_alloc_drop);

@@ -277,6 +277,8 @@ module tb_regs_header
     if (constant("EVT_DEV_POISON") != int'(EVT_DEV_POISON)) fail("EVT_DEV_POISON");
     if (constant("NUM_ERR_TYPES") != NUM_ERR_TYPES) fail("NUM_ERR_TYPES");
     if (constant("INT_LOG_OVERFLOW") != (1 << INT_OVERFLOW_BIT)) fail("INT_LOG_OVERFLOW");
+    if (constant("INT_ALL") != 'h9FFF) fail("INT_ALL");
+    if (constant("INT_MASK_WRITABLE") != 'hFFFF) fail("INT_MASK_WRITABLE");
     if (constant("STATE_NORMAL") != int'(STREAM_NORMAL)) fail("STATE_NORMAL");
     if (constant("STATE_CONTAINED") != int'(STREAM_CONTAINED)) fail("STATE_CONTAINED");
     if (constant("STATE_DRAINING") != int'(STREAM_DRAINING)) fail("STATE_DRAINING");
@@ -412,10 +414,10 @@ module tb_regs_header
   task automatic check_commands();
     mkc_reg_cmd_t expected;
     expected = '0;
-    expected.int_clear = 16'(constant("INT_ALL"));
+    expected.int_clear = 16'hFFFF;
     write_command(reg_addr("INT_CLEAR"), 32'hFFFF_FFFF, 4'hF, expected, "INT_CLEAR all");
     expected = '0;
-    expected.int_clear = 16'h00FF & 16'(constant("INT_ALL"));
+    expected.int_clear = 16'h00FF;
     write_command(reg_addr("INT_CLEAR"), 32'hFFFF_FFFF, 4'h1, expected, "INT_CLEAR low byte");
     expected = '0;
     expected.int_clear = 16'(hdr_int_err(constant("ERR_PROTOCOL")));
