@@ -525,12 +525,9 @@ RVALID stay high with stable payload until accepted.
 Write response modes
 --------------------
 
-Each stream has a B mode in ``S_CTRL``. The mode is sampled once per burst,
-when the burst leaves the AW input buffer and takes its entry in the write
-burst table, so a later change does not affect it. A burst whose AW handshake
-comes after the access phase of an ``S_CTRL`` write always uses the new mode. A
-burst whose AW handshake is in or before that access phase, and which may still
-wait in the input buffer, can use either mode.
+Each stream has a B mode in ``S_CTRL``. The mode is sampled per burst in the
+cycle its AW is accepted, so a later change does not affect bursts already
+accepted.
 
 .. list-table::
    :header-rows: 1
@@ -556,12 +553,9 @@ than the cycle in which the last of its acknowledges is at the port.
 Requests answered without the fabric
 ------------------------------------
 
-An AW or AR is answered without the fabric when its stream number is
-``NUM_STREAMS`` or more, or when its stream is CONTAINED or DRAINING at the time
-the request leaves its input buffer and takes its burst table entry. A request
-whose handshake comes after the stream changed state always sees the new state.
-A request whose handshake is in or before the cycle of the change can see
-either state. The burst sends no fabric message and takes no tracker. For a write,
+An AW or AR is answered without the fabric when, in the cycle it is accepted,
+its stream number is ``NUM_STREAMS`` or more, or its stream is CONTAINED or
+DRAINING. The burst sends no fabric message and takes no tracker. For a write,
 its W beats are accepted and discarded and its B is SLVERR, sent after WLAST in
 ID order. For a read, every beat is SLVERR with RDATA zero and RUSER all ones,
 in ID order. An out-of-range stream number also logs ``ERR_STREAM_RANGE`` once

@@ -623,18 +623,13 @@ module mkc_oe_formal
             end
           end
 
-          // The tail is the youngest op of its line and an unblocked op the oldest.
+          // The tail is the youngest op of its line, and exactly the oldest op is unblocked.
           if (entry_live[x] && entry_tail[x]) begin
             assert ((entry_live & same_line[x] & ~entry_older_q[x] & ~(NE'(1) << x)) == '0);
           end
-          if (entry_live[x] && !entry_blocked[x]) begin
-            assert ((entry_live & same_line[x] & entry_older_q[x]) == '0);
-          end
-
-          // A line with live ops has exactly one tail and exactly one unblocked op.
           if (entry_live[x]) begin
+            assert (entry_blocked[x] == ((entry_live & same_line[x] & entry_older_q[x]) != '0));
             assert (|(entry_live & entry_tail & same_line[x]));
-            assert (|(entry_live & ~entry_blocked & same_line[x]));
           end
           for (int unsigned y = x + 1; y < NE; y++) begin
             if (entry_live[x] && entry_live[y] && (entry_line[x] == entry_line[y])) begin

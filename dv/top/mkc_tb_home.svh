@@ -508,7 +508,8 @@ class mkc_tb_home;
   endfunction
 
   function bit idle();
-    return txns.size() == 0 && ack_pipe.size() == 0 && out_queue[0].size() == 0 &&
-           out_queue[1].size() == 0 && out_queue[2].size() == 0;
+    foreach (txns[tag]) if (!txns[tag].dropped) return 0;
+    return ack_pipe.size() == 0 && out_queue[0].size() == 0 && out_queue[1].size() == 0 &&
+           out_queue[2].size() == 0;
   endfunction
 endclass

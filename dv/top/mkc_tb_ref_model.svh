@@ -214,7 +214,7 @@ class mkc_tb_ref_model;
       mkc_tb_line_op op = burst.ops[position];
       op.age = write_age_next++;
       if (burst.no_fabric) continue;
-      if (burst.no_fabric_maybe) op.may_drop = 1;
+      if (burst.no_fabric_maybe || failure_pending(op.stream, cycle)) op.may_drop = 1;
       stream_writes[op.stream].push_back(op);
       write_lines_open++;
       pending_writes[op.line_addr].push_back(op);
@@ -242,7 +242,7 @@ class mkc_tb_ref_model;
       op.row_status[0] = 0;
       op.row_status[1] = 0;
       if (burst.no_fabric) continue;
-      if (burst.no_fabric_maybe) begin
+      if (burst.no_fabric_maybe || failure_pending(op.stream, cycle)) begin
         op.may_drop  = 1;
         op.may_error = 1;
       end
@@ -343,6 +343,15 @@ class mkc_tb_ref_model;
       mkc_tb_error($sformatf("B response %0d for %s", resp, burst.describe()));
     end
     if (cfg.verbose > 1) mkc_tb_note($sformatf("B %s resp %0d", burst.describe(), resp));
+  endfunction
+
+  // A failure known ahead of its window (a held-back response) can still catch this op.
+  function bit failure_pending(int stream, longint cycle);
+    if (stream >= MAX_STREAMS) return 0;
+    foreach (failures[stream][position]) begin
+      if (failures[stream][position].high + 3 >= cycle) return 1;
+    end
+    return 0;
   endfunction
 
   function bit stream_failed_since(mkc_tb_burst burst);
@@ -732,8 +741,9 @@ class mkc_tb_ref_model;
     failure.definite = definite;
     failures[stream].push_back(failure);
     failed.must_abort = definite;
+    // A failure that may not happen leaves the stream state open from then on.
     event_item.low  = low;
-    event_item.high = high + 3;
+    event_item.high = definite ? high + 3 : 64'h7FFF_FFFF_FFFF_FFFF;
     event_item.kind = 0;
     stream_events[stream].push_back(event_item);
     foreach (stream_writes[stream][position]) begin
@@ -905,7 +915,9 @@ class mkc_tb_ref_model;
     for (int stream = 0; stream < MAX_STREAMS; stream++) begin
       foreach (stream_writes[stream][position]) begin
         mkc_tb_line_op op = stream_writes[stream][position];
-        if (op.ack_cycle < 0 && !op.may_drop) mkc_tb_error($sformatf("no acknowledge for %s", op.describe()));
+        if (op.ack_cycle < 0 && !op.may_drop && !op.timeout_possible) begin
+          mkc_tb_error($sformatf("no acknowledge for %s", op.describe()));
+        end
       end
     end
     foreach (requests[tag]) begin
@@ -945,11 +957,19 @@ class mkc_tb_ref_model;
 
   // Early B can come long before the lines are sent, so accepted write lines that must still
   // reach the fabric count too.
+  // Trackers whose responses the home dropped are never freed, so they do not count.
   function bit quiet();
-    if (bursts_open != 0 || tag_op.size() != 0 || requests.size() != 0) return 0;
+    if (bursts_open != 0) return 0;
+    foreach (requests[tag]) begin
+      if (!(requests[tag].delayed && requests[tag].arrival < 0)) return 0;
+    end
     for (int stream = 0; stream < MAX_STREAMS; stream++) begin
       foreach (stream_writes[stream][position]) begin
-        if (stream_writes[stream][position].ack_cycle < 0 && !stream_writes[stream][position].may_drop) return 0;
+        mkc_tb_line_op op = stream_writes[stream][position];
+        if (op.ack_cycle < 0 && !op.may_drop && !(op.tag >= 0 && requests.exists(op.tag) &&
+                                                  requests[op.tag].delayed && requests[op.tag].arrival < 0)) begin
+          return 0;
+        end
       end
     end
     return 1;

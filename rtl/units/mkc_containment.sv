@@ -88,8 +88,14 @@ module mkc_containment
     for (int unsigned p = 0; p < RT_ERR_PORTS; p++) begin
       events[FAIL_PORTS + FE_ERR_PORTS + WT_ERR_PORTS + p] = rt_cu_err[p];
     end
+    // The fabric port knows no streams, so its records take the stream of the named tracker.
     for (int unsigned p = 0; p < FP_ERR_PORTS; p++) begin
       events[FAIL_PORTS + FE_ERR_PORTS + WT_ERR_PORTS + RT_ERR_PORTS + p] = fp_cu_err[p];
+      if (fp_cu_err[p].tag_valid) begin
+        events[FAIL_PORTS + FE_ERR_PORTS + WT_ERR_PORTS + RT_ERR_PORTS + p].stream =
+          fp_cu_err[p].is_read ? oe_all_rd_stream[fp_cu_err[p].tag[RD_PTR_W-1:0]]
+                               : oe_all_wr_stream[fp_cu_err[p].tag[WR_PTR_W-1:0]];
+      end
     end
   end
 

@@ -73,4 +73,63 @@ make lint test elab
 
 ## Results
 
+Figures from the runs named in the last column. Each figure names the make target that measured it.
+
+| figure | target | measured | measured by |
+|---|---|---|---|
+| strictly ordered full-line writes, one stream, 8 slices, completion 30 to 60 cycles | 0.9 lines per cycle | 0.909, tracker lifetime 70.5 cycles | `make test` (`top_wr_throughput_default`) |
+| the same with 10% of requests retried | 0.75 lines per cycle | 0.725, tracker lifetime 89.2 cycles (missed) | `make test` (`top_wr_throughput_retry_default`) |
+| reads, 16 random IDs, bursts of 1 to 8 lines, latency 60 to 100 | 0.9 lines per cycle | 0.946, slot lifetime 100.3 cycles | `make test` (`top_rd_throughput_default`) |
+| strict reads and writes in one stream at once | 0.66 lines per cycle each way | writes 0.698, reads 0.595 (missed) | `make test` (`top_mixed_throughput_default`) |
+| commit rate of the ordering engine with every completion present | 1 line per cycle | 1.000 at 8, 32, 64 and 128 write trackers | `make test` (`order_engine_*`) |
+| failing completion to interrupt | 16 cycles | not measured yet | |
+| default design at 333 MHz, ASAP7, before placement | no negative slack | worst setup slack -0.293 ns (slow corner), worst hold slack -0.002 ns (fast corner, flops into the register-file macros before clock tree and hold repair), 416,616 cells, 61,570 um2 | `make synth` |
+| message model (2 streams, 2 slices, 3 write tags, 1 read tag) | no error, no deadlock | 3,328,046 states, no error | `make model` |
+| commit pipeline cycle model (1 stream, 3 tags, 1 fence entry) | no error, no deadlock | 399,254 states, no error | `make model` |
+
+The synthesis figures were measured before the timeout compare in the containment unit was registered; that change removes the combinational chain through five units that held every failing endpoint, and the synthesis has not been rerun on it.
+
 ## Known issues
+
+Every failing test, missed target and feature not yet built, a line and a reason each. Failing
+runs listed in `dv/known_failures.list` are reported as XFAIL and do not fail `make test`.
+
+Failing tests:
+
+- `top_regs_basic_default`, `top_regs_basic_large`, `top_regs_basic_small`: the B mode and the
+  stream state are read when a burst leaves the AW input buffer, not in the cycle of its AW
+  handshake as the specification requires, so an `S_CTRL` write that lands while the burst
+  still waits changes its mode.
+- `top_rand_drop_mixed`: with 1% of home responses dropped, writes younger than a timed-out
+  write of the stream get their completions but are never acknowledged, and their lines stay
+  blocked at the home until the cycle watchdog fires.
+
+Missed targets (each is the requirements' figure, measured by `make test`):
+
+- `top_wr_throughput_retry_default`: 0.725 lines per cycle with 10% of requests retried,
+  against 0.75; a tracker lives 89.2 cycles where the budget allows about 83.
+- `top_mixed_throughput_default`: strict reads reach 0.595 lines per cycle against 0.66 while
+  writes reach 0.698; a strict read burst waits about 259 cycles from AR to its first request.
+- `make synth`: worst setup slack -0.293 ns at the slow corner on one chain through five units
+  (measured before the fix described under Results; not yet rerun).
+
+Not yet built or not yet run:
+
+- Directed top-level tests of the error paths and corner cases: a retried write older than
+  completed successors, a failure after every successor has completed, a timeout in the cycle
+  of its late completion, a partial write with a double-bit buffer error, re-enabling a stream
+  with reads in flight, drain and re-enable through APB (design review rows R6 to R9 have no
+  top-level test yet).
+- The failing-completion-to-interrupt latency is checked by an assertion in the containment
+  checker (16 cycles) but not measured and printed by a test.
+- A directed test for the protocol model's tag-reuse counterexample (*Protocol models*): the
+  home obligation is in the specification, and the home model does not yet hold requests on it.
+- The mutant table has not been drawn (`dv/mutants/` holds the scripts), and `make formal`,
+  `make coverage` and `make pnr` are not part of this landing.
+- An error completion of a write that was already aborted counts as a new failure, so after a
+  re-enable it can contain the stream again and abort writes accepted since.
+- A log record that waits in its holding register reads its line address when it enters the
+  log, so if its tracker was reused meanwhile the record carries the new line.
+- Relaxed read bursts may be released ahead of an older fenced strict burst of the same AXI ID;
+  if they hold every read tracker the strict burst cannot be split (found by reasoning).
+- The RTL has not been run through `verible-verilog-format`.
