@@ -182,37 +182,37 @@ Requirements and tests
      - Test
    * - Writes in a stream commit in arrival order, relaxed writes skip
      - Commit order scoreboard against the model's allowed orders
-     - not yet written
+     - ``top_rand_*``, ``top_wr_throughput_default``
    * - Strict writes wait for older relaxed writes
      - Commit order scoreboard with mixed relaxed bits in one stream
-     - not yet written
+     - ``top_rand_*``
    * - A strict read waits for earlier writes of its stream
      - Model checks no read request before the fence clears
-     - not yet written
+     - ``top_rand_*``, ``top_mixed_throughput_default``, ``order_engine_*``
    * - Two operations on one line are never in flight at once
      - Home model assertion per line
-     - not yet written
+     - every ``top_*`` run, ``top_same_line_*``
    * - Per-ID order of B and R
      - Reference model response queues per ID
-     - not yet written
+     - ``top_rand_*``
    * - Early and late B per stream
      - Reference model B timing and BRESP, mode changed under traffic
-     - not yet written
+     - ``top_early_b_*``, ``top_late_b_*``, ``top_regs_basic_*``
    * - Every accepted transaction gets exactly one response
      - Response scoreboard
-     - not yet written
+     - every ``top_*`` run
    * - Narrow, unaligned, WRAP and FIXED bursts
      - Model line split, masks and R lane data
-     - not yet written
+     - ``frontend_*``, ``top_rand_*``
    * - Device poison forwarded
      - Model flit poison and ``EVT_DEV_POISON`` count
-     - not yet written
+     - ``frontend_*``, ``top_rand_*``
    * - Fabric poison and data errors returned with SLVERR
      - Model RRESP and RUSER per row
      - not yet written
    * - Buffer SECDED, single and double bit errors
      - Injected flips, model responses and counters
-     - not yet written
+     - ``frontend_*`` (write buffer); read buffer not yet written
    * - A failure aborts every younger uncommitted write
      - Failure scoreboard, F+2 rule
      - not yet written
@@ -230,10 +230,10 @@ Requirements and tests
      - not yet written
    * - Unexpected fabric messages
      - Injected messages, ``ERR_PROTOCOL`` records
-     - not yet written
+     - ``fabric_port_*``
    * - Register map, reset values and PSLVERR
      - Register walk against the map
-     - not yet written
+     - ``regs_header*``, ``top_regs_basic_*``
    * - Retried write older than successors holding completions
      - Directed case, commit order scoreboard
      - not yet written
@@ -251,26 +251,26 @@ Requirements and tests
      - not yet written
    * - Strict writes, one stream, 0.9 lines per cycle
      - Throughput test, default configuration, ``RESULT`` with tracker lifetime
-     - not yet written
+     - ``top_wr_throughput_default``
    * - The same with 10% retries, 0.75 lines per cycle
      - Throughput test with retries
-     - not yet written
+     - ``top_wr_throughput_retry_default``
    * - Reads over 16 IDs, 0.9 lines per cycle
      - Throughput test, reads
-     - not yet written
+     - ``top_rd_throughput_default``
    * - Strict reads and writes in one stream, 0.66 lines per cycle each way
      - Mixed throughput test
-     - not yet written
+     - ``top_mixed_throughput_default``
    * - Failing completion to interrupt within 16 cycles
      - Latency measured per failure
      - not yet written
    * - Reset alone, in mid-traffic, and access in cycle 1 after reset
      - Reset tests with AW, AR and APB in cycle 1, then traffic to the same
        lines
-     - not yet written
+     - ``top_reset_mid_*``, ``top_first_cycle_*``, ``frontend_rand_reset``
    * - Every row of the design review
      - See *Design review*
-     - not yet written
+     - see *Design review*
 
 Make targets
 ============

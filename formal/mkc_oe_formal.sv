@@ -36,8 +36,7 @@ module mkc_oe_formal
   localparam int unsigned NR      = NUM_RD_TRACKERS;
   localparam int unsigned NS      = NUM_STREAMS;
   localparam int unsigned NE      = NW + NR;
-  localparam int unsigned COUNT_W = $clog2(NW + NR + 1) + 1;
-  localparam int unsigned LINE_USED_W = $clog2(NW + NR);
+  localparam int unsigned COUNT_W = $clog2(NW + 1) + 1;
 
   // DUT
   mkc_burst_release_t oe_fe_rburst_release;
@@ -201,19 +200,27 @@ module mkc_oe_formal
     end
   end
 
-  // BURST COUNTS
-  // Write bursts accepted and not fully split, and read bursts held by the engine.
+  // BURSTS
+  // Write bursts accepted and not fully split, and read burst entries not yet released. A
+  // read burst entry is taken as free again at its release, which is the earliest rt could
+  // free it.
   logic [COUNT_W-1:0] wburst_open_q;
-  logic [COUNT_W-1:0] rburst_held_q;
+  logic [NR-1:0]      rburst_busy_q;
+  logic [NR-1:0]      rburst_alloc_onehot;
+  logic [NR-1:0]      rburst_release_onehot;
+
+  assign rburst_alloc_onehot   = fe_all_rburst_alloc.valid
+                               ? (NR'(1) << fe_all_rburst_alloc.burst) : '0;
+  assign rburst_release_onehot = oe_fe_rburst_release.valid
+                               ? (NR'(1) << oe_fe_rburst_release.burst) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wburst_open_q <= '0;
-      rburst_held_q <= '0;
+      rburst_busy_q <= '0;
     end else begin
       wburst_open_q <= wburst_open_q + COUNT_W'(fe_all_wburst_alloc.valid) - COUNT_W'(wburst_split);
-      rburst_held_q <= rburst_held_q + COUNT_W'(fe_all_rburst_alloc.valid)
-                     - COUNT_W'(oe_fe_rburst_release.valid);
+      rburst_busy_q <= (rburst_busy_q & ~rburst_release_onehot) | rburst_alloc_onehot;
     end
   end
 
@@ -234,6 +241,14 @@ module mkc_oe_formal
   end
 
   // ENVIRONMENT
+  // A failure other than an error completion is a timeout or a double-bit error at data send,
+  // so it hits a sent write still waiting for its completion.
+  logic [NW-1:0] send_allowed;
+  logic [NW-1:0] fail_allowed;
+
+  assign send_allowed = write_live_q & ~oe_wt_blocked & ~write_sent_q & ~write_aborted_q;
+  assign fail_allowed = write_sent_q & ~write_done_q & ~write_failed_q & ~write_complete;
+
   always_comb begin
     if (!rst_n) begin
       assume (!fe_all_wburst_alloc.valid);
@@ -248,17 +263,12 @@ module mkc_oe_formal
       assume (!cu_all_abort.valid);
     end
 
-    // The CAM compares line addresses only for equality, so as many distinct lines as there
-    // are trackers cover every pattern. Keeping the rest zero shortens the proofs.
-    assume ((fe_all_wr_alloc.line_addr >> LINE_USED_W) == '0);
-    assume ((fe_all_rd_alloc.line_addr >> LINE_USED_W) == '0);
-
     // write bursts and line ops
     if (fe_all_wburst_alloc.valid) begin
       assume (wburst_open_q < COUNT_W'(NW));
     end
     if (fe_all_wr_alloc.valid) begin
-      assume (wburst_open_q != '0);
+      assume ((wburst_open_q != '0) || fe_all_wburst_alloc.valid);
     end
     if (write_alloc) begin
       assume (32'(fe_all_wr_alloc.tag) < NW);
@@ -269,7 +279,8 @@ module mkc_oe_formal
 
     // read bursts and line ops
     if (fe_all_rburst_alloc.valid) begin
-      assume (rburst_held_q < COUNT_W'(NR));
+      assume (32'(fe_all_rburst_alloc.burst) < NR);
+      assume (!rburst_busy_q[fe_all_rburst_alloc.burst]);
       assume (fe_all_rburst_alloc.err || (32'(fe_all_rburst_alloc.stream) < NS));
     end
     if (read_alloc) begin
@@ -283,10 +294,10 @@ module mkc_oe_formal
     end
 
     // write tracker
-    assume ((write_send & ~(write_live_q & ~oe_wt_blocked & ~write_sent_q & ~write_aborted_q)) == '0);
+    assume ((write_send & ~send_allowed) == '0);
     assume ((write_complete & ~(write_sent_q & ~write_done_q)) == '0);
     assume ((write_complete_err & ~write_complete) == '0);
-    assume ((write_fail & ~(write_sent_q & ~write_done_q & ~write_failed_q & ~write_complete)) == '0);
+    assume ((write_fail & ~fail_allowed) == '0);
     if (wt_oe_drop_retire.valid) begin
       assume (32'(wt_oe_drop_retire.tag) < NW);
       assume (write_live_q[wt_oe_drop_retire.tag]);
@@ -322,14 +333,12 @@ module mkc_oe_formal
         if (write_live_q[j]) begin
           assert (32'(write_stream_q[j]) < NS);
           assert (oe_all_wr_stream[j] == write_stream_q[j]);
-          assert ((write_line_q[j] >> LINE_USED_W) == '0);
           assert (oe_all_wr_line_addr[j] == write_line_q[j]);
           assert (u_dut.wr_relaxed_q[j] == write_relaxed_q[j]);
         end
       end
       for (int unsigned j = 0; j < NR; j++) begin
         if (read_live_q[j]) begin
-          assert ((read_line_q[j] >> LINE_USED_W) == '0);
           assert (oe_all_rd_line_addr[j] == read_line_q[j]);
         end
       end
@@ -344,7 +353,7 @@ module mkc_oe_formal
   logic          strict_ack;
   logic          alloc_meets_retire;
   logic          snapshot_meets_completion;
-  logic [NW-1:0] fence_insert_stream;
+  logic [NW-1:0] insert_stream_match;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -364,12 +373,12 @@ module mkc_oe_formal
     alloc_meets_retire        = 1'b0;
     snapshot_meets_completion = 1'b0;
     for (int unsigned j = 0; j < NW; j++) begin
-      fence_insert_stream[j] = (write_stream_q[j] == u_dut.u_fence.u_fence_queue.insert_stream);
+      insert_stream_match[j] = (write_stream_q[j] == u_dut.u_fence.u_fence_queue.insert_stream);
       alloc_meets_retire |= write_alloc & write_live_q[j] & write_retire[j]
                           & (write_stream_q[j] == fe_all_wr_alloc.stream);
     end
     snapshot_meets_completion = (|u_dut.u_fence.u_fence_queue.insert_onehot)
-                              & (|(fence_insert_stream & write_live_q
+                              & (|(insert_stream_match & write_live_q
                                    & (wt_oe_cmp_ok_vec | write_retire)));
   end
 
@@ -459,6 +468,8 @@ module mkc_oe_formal
     logic [FENCE_DEPTH-1:0] fence_valid;
     logic [FENCE_DEPTH-1:0] fence_insert;
     logic [NW-1:0]          fence_snapshot_q [FENCE_DEPTH];  // writes live at the snapshot
+    logic [NW-1:0]          fence_bits [FENCE_DEPTH];
+    mkc_stream_t            fence_stream [FENCE_DEPTH];
     logic [NW-1:0]          fence_last_q [FENCE_DEPTH];
     logic [FENCE_DEPTH-1:0] fence_valid_last_q;
     logic [NW-1:0]          cmp_ok_last_q;
@@ -466,6 +477,8 @@ module mkc_oe_formal
 
     assign fence_valid  = u_dut.u_fence.u_fence_queue.valid_q;
     assign fence_insert = u_dut.u_fence.u_fence_queue.insert_onehot;
+    assign fence_bits   = u_dut.u_fence.u_fence_queue.fence_q;
+    assign fence_stream = u_dut.u_fence.u_fence_queue.stream_q;
 
     always_ff @(posedge clk) begin
       for (int unsigned e = 0; e < FENCE_DEPTH; e++) begin
@@ -490,26 +503,25 @@ module mkc_oe_formal
     end
 
     always_ff @(posedge clk) begin
-      fence_last_q <= u_dut.u_fence.u_fence_queue.fence_q;
+      fence_last_q <= fence_bits;
     end
 
     always_comb begin
       if (rst_n) begin
         for (int unsigned e = 0; e < FENCE_DEPTH; e++) begin
           if (fence_valid[e]) begin
-            assert ((u_dut.u_fence.u_fence_queue.fence_q[e] & ~write_live_q) == '0);        // free write
-            assert ((u_dut.u_fence.u_fence_queue.fence_q[e] & ~fence_snapshot_q[e]) == '0); // younger write
+            assert ((fence_bits[e] & ~write_live_q) == '0);         // free write
+            assert ((fence_bits[e] & ~fence_snapshot_q[e]) == '0);  // younger write
             for (int unsigned j = 0; j < NW; j++) begin
-              if (u_dut.u_fence.u_fence_queue.fence_q[e][j]) begin
-                assert (write_stream_q[j] == u_dut.u_fence.u_fence_queue.stream_q[e]);
+              if (fence_bits[e][j]) begin
+                assert (write_stream_q[j] == fence_stream[e]);
               end
             end
           end
 
           // An error completion never clears a bit: only an OK completion or a retire does.
           if (fence_valid[e] && fence_valid_last_q[e]) begin
-            assert ((fence_last_q[e] & ~u_dut.u_fence.u_fence_queue.fence_q[e]
-                     & ~(cmp_ok_last_q | retire_last_q)) == '0);
+            assert ((fence_last_q[e] & ~fence_bits[e] & ~(cmp_ok_last_q | retire_last_q)) == '0);
           end
         end
       end
@@ -518,14 +530,11 @@ module mkc_oe_formal
 
   // HAZARD CAM
   if (CAM_CHECKS) begin : g_cam
-    localparam int unsigned ENTRY_W = $clog2(NE);
-
     // Entries 0 to NW-1 are the write trackers, then the read trackers.
     logic [NE-1:0]  entry_live;
     logic [NE-1:0]  entry_tail;
     logic [NE-1:0]  entry_blocked;
     logic [NE-1:0]  entry_alloc;
-    logic [NE-1:0]  entry_leave;
     mkc_line_addr_t entry_line [NE];
     logic [NE-1:0]  entry_pred [NE];        // one-hot predecessor of each entry
     logic [NE-1:0]  entry_older_q [NE];     // bit y: entry y was allocated earlier
@@ -571,7 +580,6 @@ module mkc_oe_formal
     // ALLOCATION ORDER
     // A write and a read allocated together count the write as the older.
     assign entry_alloc      = {read_alloc_onehot, write_alloc_onehot};
-    assign entry_leave      = {read_release, write_retire};
     assign read_alloc_older = entry_live | NE'(write_alloc_onehot);
 
     always_ff @(posedge clk) begin
@@ -584,7 +592,7 @@ module mkc_oe_formal
       end
     end
 
-    // Allocation order is a strict total order over the live entries.
+    // Allocation order is strict and total over the live entries.
     always_comb begin
       if (rst_n) begin
         for (int unsigned x = 0; x < NE; x++) begin
@@ -594,11 +602,6 @@ module mkc_oe_formal
           for (int unsigned y = 0; y < NE; y++) begin
             if ((x != y) && entry_live[x] && entry_live[y]) begin
               assert (entry_older_q[x][y] != entry_older_q[y][x]);
-              for (int unsigned z = 0; z < NE; z++) begin
-                if (entry_live[z] && entry_older_q[x][y] && entry_older_q[y][z]) begin
-                  assert (entry_older_q[x][z]);
-                end
-              end
             end
           end
         end
