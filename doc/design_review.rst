@@ -35,7 +35,7 @@ last column names the test or run that covers each row.
        and the ID CAMs have the same race.
      - Every new entry is built from next-cycle state. Writes that retire,
        complete or leave in the allocation cycle are masked out.
-     - ``order_engine_*`` directed cases and the bound checker's row and fence properties, ``top_alloc_retire_race_*``
+     - ``order_engine_*`` directed cases, the bound checker's row and fence properties, the ordering engine proofs of ``make formal``, and ``top_alloc_retire_race_*``
    * - R3
      - high
      - Slice 2 refuses tag 7 and sends its credit grant at once. The grant

@@ -67,6 +67,8 @@ make lint test elab
 | `make test` | unit and top-level tests listed in `dv/tests.list`, on fixed seeds |
 | `make elab` | Yosys reads the design through slang and checks for latches, loops and drivers |
 | `make model` | the rumur protocol models (outside CI) |
+| `make formal` | SymbiYosys proofs on the ordering engine at 4 write and 4 read trackers and 2 streams (outside CI) |
+| `make mutants` | one-line faults applied to copies of the tree (outside CI; no table drawn yet) |
 | `make synth` | the default design through Yosys with the ASAP7 libraries, timed at 333 MHz (outside CI) |
 
 `TESTS=<regex> make test` runs a subset. Build products go to `build/`.
@@ -86,6 +88,7 @@ Figures from the runs named in the last column. Each figure names the make targe
 | default design at 333 MHz, ASAP7, before placement | no negative slack | worst setup slack -0.293 ns (slow corner), worst hold slack -0.002 ns (fast corner, flops into the register-file macros before clock tree and hold repair), 416,616 cells, 61,570 um2 | `make synth` |
 | message model (2 streams, 2 slices, 3 write tags, 1 read tag) | no error, no deadlock | 3,328,046 states, no error | `make model` |
 | commit pipeline cycle model (1 stream, 3 tags, 1 fence entry) | no error, no deadlock | 399,254 states, no error | `make model` |
+| ordering engine: age rows, abort vector, commit pick, fence bits, line CAM | proved | all pass by k-induction at depth 1 (4 write and 4 read trackers, 2 streams) | `make formal` |
 
 The synthesis figures were measured before the timeout compare in the containment unit was registered; that change removes the combinational chain through five units that held every failing endpoint, and the synthesis has not been rerun on it.
 
@@ -124,12 +127,10 @@ Not yet built or not yet run:
   checker (16 cycles) but not measured and printed by a test.
 - A directed test for the protocol model's tag-reuse counterexample (*Protocol models*): the
   home obligation is in the specification, and the home model does not yet hold requests on it.
-- The mutant table has not been drawn (`dv/mutants/` holds the scripts), and `make formal`,
-  `make coverage` and `make pnr` are not part of this landing.
+- The mutant table has not been drawn (`dv/mutants/` holds the scripts). `make formal` runs
+  outside CI and covers only the ordering engine. `make coverage` and `make pnr` do not exist yet.
 - An error completion of a write that was already aborted counts as a new failure, so after a
   re-enable it can contain the stream again and abort writes accepted since.
 - A log record that waits in its holding register reads its line address when it enters the
   log, so if its tracker was reused meanwhile the record carries the new line.
-- Relaxed read bursts may be released ahead of an older fenced strict burst of the same AXI ID;
-  if they hold every read tracker the strict burst cannot be split (found by reasoning).
 - The RTL has not been run through `verible-verilog-format`.
