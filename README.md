@@ -38,10 +38,10 @@ stream, so a flag never becomes visible over lost data.
 - SECDED on the write and read buffers, per-stream timeouts, containment,
   error log and interrupt, drain and re-enable through APB4 registers.
 
-The specification is in `doc/interface.rst`, the microarchitecture in
-`doc/design.rst`, the test plan in `doc/verification.rst`, the design review
-in `doc/design_review.rst` and the protocol model results in
-`doc/protocol_models.rst`. Software uses `rtl/mkc_iocu_regs.h`.
+The documents in `doc/` are *Mackerel-IOCU interface* (the specification of
+everything seen at the ports and registers), *Mackerel-IOCU design* (the
+microarchitecture), *Mackerel-IOCU verification* (the test plan), *Design
+review* and *Protocol models*. Software uses the register header in `rtl/`.
 
 ## Parameters
 
