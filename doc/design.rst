@@ -205,6 +205,19 @@ once. ``oe_fe_rburst_release`` sends one burst per cycle, oldest first within
 each source, alternating between the two. The FIFOs hold burst indices and
 are sized ``NUM_RD_TRACKERS``, so they cannot overflow.
 
+Bursts of one ARID are released in acceptance order. The read tracker returns
+them in that order and holds each read tag until its beats have left, so a
+burst released ahead of an older one of its ID could take every tag and
+starve it. Each burst records the youngest unreleased burst of its ID (a tail
+bit and a predecessor, matched from next-cycle state). A fenced burst waits
+for its predecessor's release, and a relaxed or ``err`` burst whose
+predecessor is on the fence path joins the strict FIFO with an empty fence
+instead of the relaxed FIFO.
+
+The write-burst count for a fence is taken when the AW leaves the front end's
+input buffer, so a strict AR leaves its own input buffer only after every AW
+handshaken in the same cycle or earlier has left the AW buffer.
+
 Abort
 -----
 

@@ -626,7 +626,10 @@ no request until each of those writes has an OK completion at the port, has
 been acknowledged, or has been dropped. If one of them fails, the whole read
 burst answers SLVERR without the fabric (see `Write failure`_). The read may
 also wait for writes of its stream from later bursts that were split before
-its fence was taken. A relaxed read does not wait.
+its fence was taken. A relaxed read waits for no write, but its request never
+goes out before an older read burst with the same ARID has been released from
+its own fence. Its R beats could not be returned earlier anyway, because R
+keeps ARID order.
 
 Line hazard
 -----------
