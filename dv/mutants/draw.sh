@@ -52,7 +52,7 @@ done
 # Ids continue after the highest one in the table; existing rows are never rewritten.
 if [[ ! -s $table ]]; then
   mkdir -p "$(dirname "$table")"
-  printf 'id\tfile\tline\tclass\toperator\told\tnew\tunit\ttests\tstatus\n' > "$table"
+  printf 'deliberate test bug\tfile\tline\tclass\toperator\told\tnew\tunit\ttests\tstatus\n' > "$table"
 fi
 last=$(awk -F'\t' 'NR > 1 && $1 ~ /^m[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
 sort -t $'\t' -k1,1 -k2,2n "$work/drawn.tsv" \

@@ -181,13 +181,15 @@ for id in $selected; do
 done
 
 # STATUS COLUMN
-# Only the status of rows that ran is rewritten; errors leave it as it was.
+# The table with this run's statuses goes to the build folder; the committed table
+# is only changed by hand, so a run never dirties the tree.
 for id in "${!status_of[@]}"; do
   echo "$id	${status_of[$id]}"
 done > "$build/status.tsv"
 awk -F'\t' -v OFS='\t' 'NR == FNR { status[$1] = $2; next }
   FNR > 1 && ($1 in status) { $10 = status[$1] } { print }' "$build/status.tsv" "$table" \
-  > "$build/table.tsv" && cp "$build/table.tsv" "$table"
+  > "$build/table.tsv"
+echo "statuses written to $build/table.tsv"
 
 echo "mutants: $killed killed, $survived survived, $nobuild no-build, $gone line gone"
 if [[ -n $base_failed ]]; then
