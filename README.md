@@ -68,7 +68,7 @@ make lint test elab
 | `make elab` | Yosys reads the design through slang and checks for latches, loops and drivers |
 | `make model` | the rumur protocol models (outside CI) |
 | `make formal` | SymbiYosys proofs on the ordering engine at 4 write and 4 read trackers and 2 streams (outside CI) |
-| `make mutants` | one-line faults applied to copies of the tree (outside CI; no table drawn yet) |
+| `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each applied to a copy of the tree (outside CI) |
 | `make synth` | the default design through Yosys with the ASAP7 libraries, timed at 333 MHz (outside CI) |
 
 `TESTS=<regex> make test` runs a subset. Build products go to `build/`.
@@ -127,7 +127,8 @@ Not yet built or not yet run:
   checker (16 cycles) but not measured and printed by a test.
 - A directed test for the protocol model's tag-reuse counterexample (*Protocol models*): the
   home obligation is in the specification, and the home model does not yet hold requests on it.
-- The mutant table has not been drawn (`dv/mutants/` holds the scripts). `make formal` runs
+- The mutant table (`dv/mutants/table.tsv`, 30 deliberate test bugs, 15 in control logic) is
+  drawn but has not been run, and no unit's share is in CI yet. `make formal` runs
   outside CI and covers only the ordering engine. `make coverage` and `make pnr` do not exist yet.
 - An error completion of a write that was already aborted counts as a new failure, so after a
   re-enable it can contain the stream again and abort writes accepted since.
