@@ -222,114 +222,36 @@ module mkc_containment
     end
   end
 
-  // A deadline has passed when now minus deadline lands in the lower half of the range.
-  function automatic logic deadline_passed(deadline_t now, deadline_t deadline);
-    deadline_t difference;
-    difference = now - deadline;
-    return ~difference[DEADLINE_W-1];
-  endfunction
+  // DEADLINES
+  mkc_cu_deadlines #(
+    .NUM_TRACKERS (NUM_WR_TRACKERS),
+    .NUM_STREAMS  (NUM_STREAMS),
+    .DEADLINE_W   (DEADLINE_W)
+  ) u_wr_deadlines (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .now_i      (now_q),
+    .req_sent_i (fp_all_wr_req_sent),
+    .wait_vec_i (wt_cu_wait_vec),
+    .stream_i   (oe_all_wr_stream),
+    .timeout_i  (rg_cu_timeout),
+    .timeout_o  (cu_wt_timeout)
+  );
 
-  // WRITE DEADLINES
-  deadline_t                  wr_deadline_q [NUM_WR_TRACKERS];
-  logic [NUM_WR_TRACKERS-1:0] wr_armed_q;
-  logic [WR_PTR_W-1:0]        wr_scan_q;
-  logic [TIMEOUT_W-1:0]       wr_send_timeout;
-  logic [WR_PTR_W-1:0]        wr_send_tag;
-
-  assign wr_send_tag     = fp_all_wr_req_sent.tag[WR_PTR_W-1:0];
-  assign wr_send_timeout = rg_cu_timeout[oe_all_wr_stream[wr_send_tag][STREAM_IDX_W-1:0]];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_armed_q <= '0;
-    end else if (fp_all_wr_req_sent.valid && !fp_all_wr_req_sent.resend) begin
-      wr_armed_q[wr_send_tag] <= (wr_send_timeout != '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fp_all_wr_req_sent.valid && !fp_all_wr_req_sent.resend) begin
-      wr_deadline_q[wr_send_tag] <= now_q + deadline_t'(wr_send_timeout) + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_scan_q <= '0;
-    end else begin
-      wr_scan_q <= (wr_scan_q == WR_PTR_W'(NUM_WR_TRACKERS - 1)) ? '0 : wr_scan_q + 1'b1;
-    end
-  end
-
-  // The compare is registered to keep the deadline mux off the hold path; the tag must
-  // still be waiting when the registered timeout is presented.
-  logic                wr_fire_q;
-  logic [WR_PTR_W-1:0] wr_fire_tag_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wr_fire_q     <= 1'b0;
-      wr_fire_tag_q <= '0;
-    end else begin
-      wr_fire_q     <= wt_cu_wait_vec[wr_scan_q] & wr_armed_q[wr_scan_q]
-                       & deadline_passed(now_q, wr_deadline_q[wr_scan_q])
-                       & (rg_cu_timeout[oe_all_wr_stream[wr_scan_q][STREAM_IDX_W-1:0]] != '0);
-      wr_fire_tag_q <= wr_scan_q;
-    end
-  end
-
-  assign cu_wt_timeout.valid = wr_fire_q & wt_cu_wait_vec[wr_fire_tag_q];
-  assign cu_wt_timeout.tag   = mkc_idx_t'(wr_fire_tag_q);
-
-  // READ DEADLINES
-  deadline_t                  rd_deadline_q [NUM_RD_TRACKERS];
-  logic [NUM_RD_TRACKERS-1:0] rd_armed_q;
-  logic [RD_PTR_W-1:0]        rd_scan_q;
-  logic [TIMEOUT_W-1:0]       rd_send_timeout;
-  logic [RD_PTR_W-1:0]        rd_send_tag;
-
-  assign rd_send_tag     = fp_all_rd_req_sent.tag[RD_PTR_W-1:0];
-  assign rd_send_timeout = rg_cu_timeout[oe_all_rd_stream[rd_send_tag][STREAM_IDX_W-1:0]];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_armed_q <= '0;
-    end else if (fp_all_rd_req_sent.valid && !fp_all_rd_req_sent.resend) begin
-      rd_armed_q[rd_send_tag] <= (rd_send_timeout != '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fp_all_rd_req_sent.valid && !fp_all_rd_req_sent.resend) begin
-      rd_deadline_q[rd_send_tag] <= now_q + deadline_t'(rd_send_timeout) + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_scan_q <= '0;
-    end else begin
-      rd_scan_q <= (rd_scan_q == RD_PTR_W'(NUM_RD_TRACKERS - 1)) ? '0 : rd_scan_q + 1'b1;
-    end
-  end
-
-  logic                rd_fire_q;
-  logic [RD_PTR_W-1:0] rd_fire_tag_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_fire_q     <= 1'b0;
-      rd_fire_tag_q <= '0;
-    end else begin
-      rd_fire_q     <= rt_cu_wait_vec[rd_scan_q] & rd_armed_q[rd_scan_q]
-                       & deadline_passed(now_q, rd_deadline_q[rd_scan_q])
-                       & (rg_cu_timeout[oe_all_rd_stream[rd_scan_q][STREAM_IDX_W-1:0]] != '0);
-      rd_fire_tag_q <= rd_scan_q;
-    end
-  end
-
-  assign cu_rt_timeout.valid = rd_fire_q & rt_cu_wait_vec[rd_fire_tag_q];
-  assign cu_rt_timeout.tag   = mkc_idx_t'(rd_fire_tag_q);
+  mkc_cu_deadlines #(
+    .NUM_TRACKERS (NUM_RD_TRACKERS),
+    .NUM_STREAMS  (NUM_STREAMS),
+    .DEADLINE_W   (DEADLINE_W)
+  ) u_rd_deadlines (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .now_i      (now_q),
+    .req_sent_i (fp_all_rd_req_sent),
+    .wait_vec_i (rt_cu_wait_vec),
+    .stream_i   (oe_all_rd_stream),
+    .timeout_i  (rg_cu_timeout),
+    .timeout_o  (cu_rt_timeout)
+  );
 
   // EVENT STAGE
   // Every event is registered once; counters, status and the per-stream counts work from
