@@ -35,6 +35,8 @@ class mkc_tb_config;
   int tx_credits        = 32;  // home credits per bridge counter
   int credit_return_max = 0;   // extra random delay on credit returns
   int ack_delay_max     = 2;   // acknowledge reaches the slice this much later
+  int ack_slice_delay[MAX_SLICES];  // fixed extra delay per slice
+  bit ack_order_per_slice = 0; // acknowledges keep port order only within a slice
   int cmp_error_permille  = 0;
   int rd_error_permille   = 0;
   int rd_poison_permille  = 0;
@@ -65,6 +67,7 @@ class mkc_tb_config;
       wr_latency_max[slice] = 60;
       rd_latency_min[slice] = 30;
       rd_latency_max[slice] = 60;
+      ack_slice_delay[slice] = 0;
     end
   endfunction
 

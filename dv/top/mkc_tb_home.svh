@@ -6,6 +6,16 @@ typedef enum int {
   HOME_READ_DATA
 } mkc_tb_home_kind_e;
 
+// What a test wants the home to do with the next request for a line.
+class mkc_tb_home_plan;
+  int  kind    = -1;       // -1 any request, 0 read, 1 write
+  int  status  = -1;       // completion status of a write, -1 random
+  int  latency = -1;       // completion or read data after the request, -1 random
+  bit  hold;               // no completion or data until release_line()
+  bit  drop;               // never answered
+  bit  refuse;             // refused once with a retry
+endclass
+
 class mkc_tb_home_txn;
   int            tag;
   bit            is_write;
@@ -26,6 +36,9 @@ class mkc_tb_home_txn;
   int            rows_sent;
   bit            snapshot_taken;
   line_data_t    snapshot = '0;
+  bit            held;             // completion or data waits for release_line()
+  bit            ack_received;
+  mkc_tb_home_plan plan;
 endclass
 
 class mkc_tb_home_msg;
@@ -43,6 +56,7 @@ endclass
 class mkc_tb_home_ack;
   longint        apply_cycle;
   int            tag;
+  int            slice;
   bit            commit;
   mkc_tb_line_op writer;
 endclass
@@ -83,6 +97,15 @@ class mkc_tb_home;
   // STATE
   mkc_tb_home_txn  txns[int];
   mkc_tb_home_txn  waiters[longint][$];
+  mkc_tb_home_txn  tag_waiters[int];     // request on a tag whose acknowledge is still in transit
+  mkc_tb_home_plan plans[longint][$];
+  mkc_tb_home_plan refused_plans[int];
+  int              line_busy[longint];   // tag in flight on the line, as seen at the port
+  longint          line_free_from[longint];
+  bit              slot_taken[2][longint]; // retry and credit grant port cycles
+  longint          refused_arrival[int];
+  longint          retry_cycle[int];
+  longint          grant_cycle[int];
   mkc_tb_home_msg  out_queue[3][$];      // request, response, data
   mkc_tb_home_ack  ack_pipe[$];
   bit              refused[int];
@@ -100,6 +123,12 @@ class mkc_tb_home;
   int              retries;
   int              requests_seen;
   int              blocked_waits;
+  int              tag_waits;
+  int              acks_applied_at_reset;
+  int              retry_latency_max = -1;
+  int              grant_gap_min = -1;
+  int              grant_gap_max = -1;
+  int              grants_ahead;
 
   function new(mkc_tb_config config_value, mkc_tb_memory memory_value, mkc_tb_ref_model ref_value);
     cfg       = config_value;
@@ -107,8 +136,14 @@ class mkc_tb_home;
     ref_model = ref_value;
   endfunction
 
-  // Link reset: drop every transaction and give blocked lines their old contents back.
-  function void abandon();
+  // LINK RESET
+  // Acknowledges the bridge sent before the reset are applied first, in transit or queued at a
+  // slice, and only then is the rest abandoned and every line it blocked restored.
+  function void abandon(longint now);
+    while (ack_pipe.size() > 0) begin
+      mkc_tb_home_ack ack = ack_pipe.pop_front();
+      if (apply_ack(ack, now, 0)) acks_applied_at_reset++;
+    end
     foreach (txns[tag]) begin
       if (txns[tag].completed && memory.is_blocked(txns[tag].line_addr) &&
           memory.get(txns[tag].line_addr).blocked_tag == tag) begin
@@ -117,11 +152,19 @@ class mkc_tb_home;
     end
     txns.delete();
     waiters.delete();
+    tag_waiters.delete();
+    refused_plans.delete();
+    line_busy.delete();
+    line_free_from.delete();
+    slot_taken[0].delete();
+    slot_taken[1].delete();
+    refused_arrival.delete();
+    retry_cycle.delete();
+    grant_cycle.delete();
     for (int channel = 0; channel < 3; channel++) begin
       out_queue[channel].delete();
       rx_credits[channel] = 0;
     end
-    ack_pipe.delete();
     refused.delete();
     for (int slice = 0; slice < MAX_SLICES; slice++) reserved_grants[slice] = 0;
     for (int counter = 0; counter < 4; counter++) begin
@@ -164,10 +207,60 @@ class mkc_tb_home;
     bridge_credits[counter]--;
   endfunction
 
+  // TEST DIRECTIONS
+  function void plan_line(longint line, mkc_tb_home_plan plan);
+    plans[line].push_back(plan);
+  endfunction
+
+  function mkc_tb_home_plan take_plan(longint line, bit is_write);
+    mkc_tb_home_plan plan;
+    if (!plans.exists(line)) return null;
+    foreach (plans[line][position]) begin
+      plan = plans[line][position];
+      if (plan.kind >= 0 && plan.kind != int'(is_write)) continue;
+      plans[line].delete(position);
+      if (plans[line].size() == 0) plans.delete(line);
+      return plan;
+    end
+    return null;
+  endfunction
+
+  function mkc_tb_home_txn txn_on_line(longint line, bit is_write);
+    foreach (txns[tag]) begin
+      if (txns[tag].line_addr == line && txns[tag].is_write == is_write) return txns[tag];
+    end
+    return null;
+  endfunction
+
+  // A held write has all its data at the home.
+  function bit data_in(longint line);
+    mkc_tb_home_txn txn = txn_on_line(line, 1);
+    return txn != null && txn.rows_received == cfg.rows_per_line;
+  endfunction
+
+  // Lets a held transaction go: its completion (or read data) is at the port in cycle due, or
+  // as soon as the data is in for a write that has not sent it yet.
+  function bit release_line(longint line, int status, longint due);
+    foreach (txns[tag]) begin
+      mkc_tb_home_txn txn = txns[tag];
+      if (txn.line_addr != line || !txn.held) continue;
+      txn.held    = 0;
+      txn.status  = status;
+      txn.cmp_due = due;
+      if (txn.is_write) begin
+        if (txn.rows_received == cfg.rows_per_line) queue_completion(txn, due - 1);
+      end else begin
+        queue_read_data(txn, due);
+      end
+      return 1;
+    end
+    return 0;
+  endfunction
+
   // CYCLE
   function void step(longint now);
     if (in_reset) begin
-      if (!reset_seen) abandon();
+      if (!reset_seen) abandon(now);
       reset_seen = 1;
       for (int counter = 0; counter < 4; counter++) credit_out[counter] = 0;
       rxreq_valid = 0;
@@ -216,9 +309,11 @@ class mkc_tb_home;
 
   // REQUESTS
   function void receive_request(bit write_lane, mkc_fab_req_t req, longint now);
-    int             tag   = int'(req.tag);
-    int             slice = int'(req.slice);
-    mkc_tb_home_txn txn;
+    int              tag   = int'(req.tag);
+    int              slice = int'(req.slice);
+    longint          line  = longint'(req.line_addr);
+    mkc_tb_home_txn  txn;
+    mkc_tb_home_plan plan;
     requests_seen++;
     ref_model.fabric_request(write_lane, req, now);
     if (req.reserved) begin
@@ -231,53 +326,129 @@ class mkc_tb_home;
         mkc_tb_error($sformatf("resend of tag %0d that the home never refused", tag));
       end
       refused.delete(tag);
+      if (refused_plans.exists(tag)) begin
+        plan = refused_plans[tag];
+        refused_plans.delete(tag);
+      end
     end else begin
       use_credit(write_lane ? 1 : 0, write_lane ? "write lane" : "read lane");
       return_credit(write_lane ? 1 : 0, now);
-    end
-    if (txns.exists(tag)) begin
-      mkc_tb_error($sformatf("request on tag %0d while the home still holds its transaction", tag));
-      return;
+      check_line_free(tag, line, now);
+      plan = take_plan(line, write_lane);
     end
     if (slice >= cfg.num_slices) return;
 
     txn           = new();
     txn.tag       = tag;
     txn.is_write  = write_lane;
-    txn.line_addr = longint'(req.line_addr);
+    txn.line_addr = line;
     txn.slice     = slice;
     txn.opcode    = req.opcode;
+    txn.plan      = plan;
 
     // refusal
-    if (!req.reserved && mkc_tb_chance(cfg.retry_permille)) begin
-      longint retry_due;
-      longint grant_due;
-      if (cfg.grant_first) begin
-        grant_due = now + 1;
-        retry_due = now + mkc_tb_range(2, cfg.refuse_delay_max);
-      end else begin
-        retry_due = now + mkc_tb_range(1, cfg.refuse_delay_max);
-        grant_due = retry_due + mkc_tb_range(cfg.credit_grant_min, cfg.credit_grant_max);
-      end
-      push_message(1, new_message(HOME_RETRY, retry_due, slice, tag));
-      push_message(0, new_message(HOME_CREDIT_GRANT, grant_due, slice, 0));
-      refused[tag] = 1;
-      retries++;
-      return;
+    if (!req.reserved && (plan != null && plan.refuse || mkc_tb_chance(cfg.retry_permille))) begin
+      if (refuse(txn, now)) return;
     end
 
-    // The bridge may ask for a line before its acknowledge for that line has arrived here.
+    // A reused tag can overtake the acknowledge of its previous write; it waits for it.
+    if (txns.exists(tag)) begin
+      if (txns[tag].is_write && txns[tag].ack_received && !tag_waiters.exists(tag)) begin
+        tag_waits++;
+        tag_waiters[tag] = txn;
+        if (cfg.verbose > 0) begin
+          mkc_tb_note($sformatf("request on tag %0d waits for the acknowledge of line 0x%0h", tag,
+                                txns[tag].line_addr));
+        end
+      end else begin
+        mkc_tb_error($sformatf("request on tag %0d while the home still holds its transaction on line 0x%0h without an acknowledge",
+                               tag, txns[tag].line_addr));
+      end
+      return;
+    end
+    admit(txn, now);
+  endfunction
+
+  // Two operations on one line are never in flight together: a write until its acknowledge is at
+  // the port, a read until the cycle after its last data flit.
+  function void check_line_free(int tag, longint line, longint now);
+    if (line_busy.exists(line)) begin
+      mkc_tb_error($sformatf("home: request tag %0d on line 0x%0h while tag %0d is in flight there",
+                             tag, line, line_busy[line]));
+    end else if (line_free_from.exists(line) && now < line_free_from[line]) begin
+      mkc_tb_error($sformatf("home: request tag %0d on line 0x%0h in the cycle of the last read flit",
+                             tag, line));
+    end
+    line_busy[line] = tag;
+  endfunction
+
+  function void line_done(longint line, int tag, longint free_from);
+    if (line_busy.exists(line) && line_busy[line] == tag) line_busy.delete(line);
+    line_free_from[line] = free_from;
+  endfunction
+
+  // The bridge may ask for a line before its acknowledge for that line has arrived here.
+  function void admit(mkc_tb_home_txn txn, longint now);
     if (memory.is_blocked(txn.line_addr) || waiters.exists(txn.line_addr)) begin
       blocked_waits++;
       waiters[txn.line_addr].push_back(txn);
-      txns[tag] = txn;
+      txns[txn.tag] = txn;
       return;
     end
     accept(txn, now);
   endfunction
 
+  // RETRY
+  // The retry is at the port within refuse_delay_max cycles of the request and the credit grant
+  // credit_grant_min to credit_grant_max cycles after the retry, or ahead of it. Both go out in
+  // port cycles reserved here and ahead of other messages, so the figures hold whatever else
+  // is queued. A request that finds no free cycle is not refused.
+  function bit free_slot(int table_index, longint low, longint high, output longint slot);
+    int count = 0;
+    int pick;
+    slot = -1;
+    for (longint port_cycle = low; port_cycle <= high; port_cycle++) begin
+      if (!slot_taken[table_index].exists(port_cycle)) count++;
+    end
+    if (count == 0) return 0;
+    pick = mkc_tb_range(0, count - 1);
+    for (longint port_cycle = low; port_cycle <= high; port_cycle++) begin
+      if (slot_taken[table_index].exists(port_cycle)) continue;
+      if (pick == 0) begin
+        slot = port_cycle;
+        return 1;
+      end
+      pick--;
+    end
+    return 0;
+  endfunction
+
+  function bit refuse(mkc_tb_home_txn txn, longint now);
+    longint retry_due;
+    longint grant_due;
+    if (!free_slot(0, now + (cfg.grant_first ? 2 : 1), now + cfg.refuse_delay_max, retry_due)) return 0;
+    if (cfg.grant_first) begin
+      if (!free_slot(1, now + 1, retry_due - 1, grant_due)) return 0;
+    end else if (!free_slot(1, retry_due + cfg.credit_grant_min, retry_due + cfg.credit_grant_max, grant_due)) begin
+      return 0;
+    end
+    slot_taken[0][retry_due] = 1;
+    slot_taken[1][grant_due] = 1;
+    push_message(1, new_message(HOME_RETRY, retry_due, txn.slice, txn.tag));
+    push_message(0, new_message(HOME_CREDIT_GRANT, grant_due, txn.slice, txn.tag));
+    refused[txn.tag]         = 1;
+    refused_arrival[txn.tag] = now;
+    if (txn.plan != null) begin
+      txn.plan.refuse         = 0;
+      refused_plans[txn.tag]  = txn.plan;
+    end
+    retries++;
+    return 1;
+  endfunction
+
   function void accept(mkc_tb_home_txn txn, longint now);
-    int slice = txn.slice;
+    int              slice = txn.slice;
+    mkc_tb_home_plan plan  = txn.plan;
     txn.arrival = now;
     txns[txn.tag] = txn;
     if (txn.is_write) begin
@@ -292,29 +463,53 @@ class mkc_tb_home;
       txn.dropped = mkc_tb_chance(cfg.drop_permille);
       late        = !txn.dropped && mkc_tb_chance(cfg.late_permille);
       if (late) txn.cmp_due += cfg.late_cycles;
+      if (plan != null) begin
+        if (plan.latency >= 0) txn.cmp_due = now + plan.latency;
+        if (plan.status >= 0) txn.status = plan.status;
+        txn.held    = plan.hold;
+        txn.dropped = plan.drop;
+        late        = 0;
+      end
       if (txn.dropped || late) ref_model.response_delayed(txn.tag, txn.dropped ? -1 : txn.cmp_due, now);
     end else begin
       longint due = now + mkc_tb_range(cfg.rd_latency_min[slice], cfg.rd_latency_max[slice]);
-      int     first_row = (cfg.rows_per_line > 1) ? mkc_tb_range(0, 1) : 0;
       txn.dropped = mkc_tb_chance(cfg.drop_permille);
       if (!txn.dropped && mkc_tb_chance(cfg.late_permille)) due += cfg.late_cycles;
+      if (plan != null) begin
+        if (plan.latency >= 0) due = now + plan.latency;
+        txn.held    = plan.hold;
+        txn.dropped = plan.drop;
+      end
       if (txn.dropped || due > now + cfg.rd_latency_max[slice]) begin
         ref_model.response_delayed(txn.tag, txn.dropped ? -1 : due, now);
       end
-      if (txn.dropped) return;
-      for (int count = 0; count < cfg.rows_per_line; count++) begin
-        mkc_tb_home_msg message = new_message(HOME_READ_DATA, due, slice, txn.tag);
-        message.row    = (first_row + count) % cfg.rows_per_line;
-        message.status = FAB_OK;
-        message.poison = '0;
-        if (mkc_tb_chance(cfg.rd_error_permille)) message.status = mkc_tb_range(1, 3);
-        if (mkc_tb_chance(cfg.rd_poison_permille)) begin
-          message.poison = line_poison_t'($urandom_range(255)) | line_poison_t'(1);
-        end
-        message.txn = txn;
-        push_message(2, message);
-      end
+      if (txn.dropped || txn.held) return;
+      queue_read_data(txn, due);
     end
+  endfunction
+
+  function void queue_read_data(mkc_tb_home_txn txn, longint due);
+    int first_row = (cfg.rows_per_line > 1) ? mkc_tb_range(0, 1) : 0;
+    for (int count = 0; count < cfg.rows_per_line; count++) begin
+      mkc_tb_home_msg message = new_message(HOME_READ_DATA, due, txn.slice, txn.tag);
+      message.row    = (first_row + count) % cfg.rows_per_line;
+      message.status = FAB_OK;
+      message.poison = '0;
+      if (mkc_tb_chance(cfg.rd_error_permille)) message.status = mkc_tb_range(1, 3);
+      if (mkc_tb_chance(cfg.rd_poison_permille)) begin
+        message.poison = line_poison_t'($urandom_range(255)) | line_poison_t'(1);
+      end
+      message.txn = txn;
+      push_message(2, message);
+    end
+  endfunction
+
+  function void queue_completion(mkc_tb_home_txn txn, longint now);
+    mkc_tb_home_msg message = new_message(HOME_COMPLETION, (txn.cmp_due > now + 1) ? txn.cmp_due : now + 1,
+                                          txn.slice, txn.tag);
+    message.status = txn.status;
+    message.txn    = txn;
+    push_message(1, message);
   endfunction
 
   // DATA
@@ -356,55 +551,81 @@ class mkc_tb_home;
     txn.rows_received++;
     if (txn.rows_received == cfg.rows_per_line) begin
       ref_model.fabric_write_data(tag, txn.data, txn.mask, txn.poison, now);
-      if (!txn.dropped) begin
-        mkc_tb_home_msg message = new_message(HOME_COMPLETION, (txn.cmp_due > now + 1) ? txn.cmp_due : now + 1,
-                                              txn.slice, tag);
-        message.status = txn.status;
-        message.txn    = txn;
-        push_message(1, message);
-      end
+      if (!txn.dropped && !txn.held) queue_completion(txn, now);
     end
   endfunction
 
   // ACKNOWLEDGES
+  // An acknowledge reaches its slice up to ack_delay_max cycles later, plus the slice's own
+  // delay. They keep port order across slices unless ack_order_per_slice is set.
   function void receive_ack(longint now);
     int             tag = int'(txrsp.tag);
     mkc_tb_home_ack ack = new();
-    longint         apply_cycle = now + mkc_tb_range(0, cfg.ack_delay_max);
+    int             slice = int'(txrsp.slice);
+    longint         apply_cycle;
     use_credit(2, "response channel");
     return_credit(2, now);
     if (!txns.exists(tag) || !txns[tag].completed) begin
       mkc_tb_error($sformatf("acknowledge for tag %0d, which has no completion", tag));
-    end else if (int'(txrsp.slice) != txns[tag].slice) begin
-      mkc_tb_error($sformatf("acknowledge of tag %0d names slice %0d, the request went to %0d",
-                             tag, txrsp.slice, txns[tag].slice));
+    end else if (txns[tag].ack_received) begin
+      mkc_tb_error($sformatf("second acknowledge for tag %0d", tag));
+    end else begin
+      if (int'(txrsp.slice) != txns[tag].slice) begin
+        mkc_tb_error($sformatf("acknowledge of tag %0d names slice %0d, the request went to %0d",
+                               tag, txrsp.slice, txns[tag].slice));
+      end
+      slice = txns[tag].slice;
+      txns[tag].ack_received = 1;
+      line_done(txns[tag].line_addr, tag, now);
     end
+    if (slice >= MAX_SLICES) slice = 0;
     ack.writer = ref_model.tag_op.exists(tag) ? ref_model.tag_op[tag] : null;
     ref_model.fabric_ack(tag, txrsp.commit, now);
-    if (ack_pipe.size() > 0 && ack_pipe[ack_pipe.size() - 1].apply_cycle > apply_cycle) begin
-      apply_cycle = ack_pipe[ack_pipe.size() - 1].apply_cycle;
+    apply_cycle = now + mkc_tb_range(0, cfg.ack_delay_max) + cfg.ack_slice_delay[slice];
+    for (int position = ack_pipe.size() - 1; position >= 0; position--) begin
+      if (cfg.ack_order_per_slice && ack_pipe[position].slice != slice) continue;
+      if (ack_pipe[position].apply_cycle > apply_cycle) apply_cycle = ack_pipe[position].apply_cycle;
+      break;
     end
     ack.apply_cycle = apply_cycle;
     ack.tag         = tag;
+    ack.slice       = slice;
     ack.commit      = txrsp.commit;
     ack_pipe.push_back(ack);
   endfunction
 
   function void apply_acks(longint now);
-    while (ack_pipe.size() > 0 && ack_pipe[0].apply_cycle <= now) begin
-      mkc_tb_home_ack ack = ack_pipe.pop_front();
-      mkc_tb_home_txn txn;
-      if (!txns.exists(ack.tag) || !txns[ack.tag].completed) continue;
-      txn = txns[ack.tag];
-      if (ack.commit) begin
-        mkc_tb_version version = memory.commit(txn.line_addr, txn.mask, ack.writer, now);
-        ref_model.home_commit(ack.tag, version);
+    int position = 0;
+    while (position < ack_pipe.size()) begin
+      if (ack_pipe[position].apply_cycle <= now) begin
+        mkc_tb_home_ack ack = ack_pipe[position];
+        ack_pipe.delete(position);
+        void'(apply_ack(ack, now, 1));
       end else begin
-        memory.restore(txn.line_addr);
+        position++;
       end
-      txns.delete(ack.tag);
-      wake_line(txn.line_addr, now);
     end
+  endfunction
+
+  function bit apply_ack(mkc_tb_home_ack ack, longint now, bit wake);
+    mkc_tb_home_txn txn;
+    if (!txns.exists(ack.tag) || !txns[ack.tag].completed) return 0;
+    txn = txns[ack.tag];
+    if (ack.commit) begin
+      mkc_tb_version version = memory.commit(txn.line_addr, txn.mask, ack.writer, now);
+      ref_model.home_commit(ack.tag, version);
+    end else begin
+      memory.restore(txn.line_addr);
+    end
+    txns.delete(ack.tag);
+    if (!wake) return 1;
+    wake_line(txn.line_addr, now);
+    if (tag_waiters.exists(ack.tag)) begin
+      mkc_tb_home_txn waiting = tag_waiters[ack.tag];
+      tag_waiters.delete(ack.tag);
+      admit(waiting, now);
+    end
+    return 1;
   endfunction
 
   function void wake_line(longint line, longint now);
@@ -417,12 +638,24 @@ class mkc_tb_home;
   endfunction
 
   // SENDING
+  // Retries and credit grants go out in their reserved cycle, ahead of anything else due.
   function void send_message(int channel, longint port_cycle);
     mkc_tb_home_msg message;
     mkc_tb_home_txn txn;
+    int             pick = -1;
     if (rx_credits[channel] <= 0 || out_queue[channel].size() == 0) return;
-    if (out_queue[channel][0].due > port_cycle) return;
-    message = out_queue[channel].pop_front();
+    foreach (out_queue[channel][position]) begin
+      mkc_tb_home_msg candidate = out_queue[channel][position];
+      if (candidate.due > port_cycle) break;
+      if (candidate.kind inside {HOME_RETRY, HOME_CREDIT_GRANT}) begin
+        pick = position;
+        break;
+      end
+      if (pick < 0) pick = position;
+    end
+    if (pick < 0) return;
+    message = out_queue[channel][pick];
+    out_queue[channel].delete(pick);
     txn     = message.txn;
     rx_credits[channel]--;
     case (message.kind)
@@ -437,6 +670,8 @@ class mkc_tb_home;
         rxreq.tag       = mkc_tag_t'(message.tag);
       end
       HOME_CREDIT_GRANT: begin
+        check_grant_timing(message.tag, port_cycle);
+        slot_taken[1].delete(message.due);
         reserved_grants[message.slice]++;
         rxreq_valid = 1;
         rxreq.kind  = FAB_CREDIT_GRANT;
@@ -444,6 +679,8 @@ class mkc_tb_home;
         rxreq.tag   = '0;
       end
       HOME_RETRY: begin
+        check_retry_timing(message.tag, port_cycle);
+        slot_taken[0].delete(message.due);
         ref_model.fabric_retry(message.tag, port_cycle);
         rxrsp_valid  = 1;
         rxrsp.kind   = FAB_RETRY;
@@ -487,29 +724,74 @@ class mkc_tb_home;
         rxdat_poison = message.poison;
         ref_model.fabric_read_flit(message.tag, message.row, message.status, message.poison, row_data,
                                    last, port_cycle);
-        if (last) txns.delete(message.tag);
+        if (last) begin
+          line_done(txn.line_addr, message.tag, port_cycle + 1);
+          txns.delete(message.tag);
+        end
       end
       default: ;
     endcase
   endfunction
 
+  // Figures of *Mackerel-IOCU verification*, section "Home model settings".
+  function void check_retry_timing(int tag, longint port_cycle);
+    longint latency = refused_arrival.exists(tag) ? port_cycle - refused_arrival[tag] : -1;
+    if (latency < 1 || latency > cfg.refuse_delay_max) begin
+      mkc_tb_error($sformatf("home: retry of tag %0d at the port %0d cycles after its request, allowed 1 to %0d",
+                             tag, latency, cfg.refuse_delay_max));
+    end
+    if (latency > retry_latency_max) retry_latency_max = int'(latency);
+    refused_arrival.delete(tag);
+    if (cfg.grant_first) begin
+      if (!grant_cycle.exists(tag) || grant_cycle[tag] >= port_cycle) begin
+        mkc_tb_error($sformatf("home: retry of tag %0d is not behind its credit grant", tag));
+      end
+      grant_cycle.delete(tag);
+    end else begin
+      retry_cycle[tag] = port_cycle;
+    end
+  endfunction
+
+  function void check_grant_timing(int tag, longint port_cycle);
+    if (cfg.grant_first) begin
+      grant_cycle[tag] = port_cycle;
+      grants_ahead++;
+      return;
+    end
+    if (!retry_cycle.exists(tag)) begin
+      mkc_tb_error($sformatf("home: credit grant for tag %0d ahead of its retry", tag));
+    end else begin
+      int gap = int'(port_cycle - retry_cycle[tag]);
+      if (gap < cfg.credit_grant_min || gap > cfg.credit_grant_max) begin
+        mkc_tb_error($sformatf("home: credit grant for tag %0d %0d cycles after its retry, allowed %0d to %0d",
+                               tag, gap, cfg.credit_grant_min, cfg.credit_grant_max));
+      end
+      if (grant_gap_min < 0 || gap < grant_gap_min) grant_gap_min = gap;
+      if (gap > grant_gap_max) grant_gap_max = gap;
+      retry_cycle.delete(tag);
+    end
+  endfunction
+
   function void dump_state();
     foreach (txns[tag]) begin
       mkc_tb_home_txn txn = txns[tag];
-      $display("  home tag %0d %s line 0x%0h slice %0d arrival %0d granted %0d rows %0d completed %0d%s",
+      $display("  home tag %0d %s line 0x%0h slice %0d arrival %0d granted %0d rows %0d completed %0d%s%s%s",
                tag, txn.is_write ? "write" : "read", txn.line_addr, txn.slice, txn.arrival, txn.granted,
-               txn.rows_received, txn.completed, txn.dropped ? " dropped" : "");
+               txn.rows_received, txn.completed, txn.dropped ? " dropped" : "", txn.held ? " held" : "",
+               txn.ack_received ? " acknowledged" : "");
     end
+    foreach (tag_waiters[tag]) $display("  home request on tag %0d waits for its acknowledge", tag);
     for (int channel = 0; channel < 3; channel++) begin
       $display("  home channel %0d: %0d queued, %0d credits", channel, out_queue[channel].size(),
                rx_credits[channel]);
     end
     foreach (refused[tag]) $display("  home refused tag %0d", tag);
+    $display("  home acknowledges in transit %0d", ack_pipe.size());
   endfunction
 
   function bit idle();
     foreach (txns[tag]) if (!txns[tag].dropped) return 0;
-    return ack_pipe.size() == 0 && out_queue[0].size() == 0 && out_queue[1].size() == 0 &&
-           out_queue[2].size() == 0;
+    return ack_pipe.size() == 0 && tag_waiters.size() == 0 && out_queue[0].size() == 0 &&
+           out_queue[1].size() == 0 && out_queue[2].size() == 0;
   endfunction
 endclass

@@ -6,6 +6,8 @@ class mkc_tb_observer;
   int           checked_version[longint];
   int           polls;
   int           flags_checked;
+  mkc_tb_line_op waiting_flag[$];     // CPU reads of data lines that wait out a block
+  mkc_tb_line_op waiting_data[$];
 
   function new(mkc_tb_config config_value, mkc_tb_memory memory_value);
     cfg    = config_value;
@@ -18,11 +20,13 @@ class mkc_tb_observer;
   endfunction
 
   function void step(longint now);
+    recheck_waiting();
     if (flag_lines.size() == 0 || !mkc_tb_percent(cfg.cpu_poll_percent)) return;
     poll(flag_lines[$urandom_range(flag_lines.size() - 1)], now);
   endfunction
 
   function void sweep(longint now);
+    recheck_waiting();
     foreach (flag_lines[position]) poll(flag_lines[position], now);
   endfunction
 
@@ -45,10 +49,31 @@ class mkc_tb_observer;
     foreach (flag.burst.flag_deps[position]) check_data(flag, flag.burst.flag_deps[position]);
   endfunction
 
+  // A CPU read of a blocked data line waits for the block to clear, so the check waits too.
+  function void recheck_waiting();
+    int position = 0;
+    while (position < waiting_data.size()) begin
+      if (memory.is_blocked(waiting_data[position].line_addr)) begin
+        position++;
+      end else begin
+        mkc_tb_line_op flag    = waiting_flag[position];
+        mkc_tb_line_op data_op = waiting_data[position];
+        waiting_flag.delete(position);
+        waiting_data.delete(position);
+        check_data(flag, data_op);
+      end
+    end
+  endfunction
+
   function void check_data(mkc_tb_line_op flag, mkc_tb_line_op data_op);
     mkc_tb_line_state state = memory.get(data_op.line_addr);
     line_data_t       visible = state.blocked ? state.saved : state.data;
     line_mask_t       overwritten = '0;
+    if (data_op.version < 0 && state.blocked) begin
+      waiting_flag.push_back(flag);
+      waiting_data.push_back(data_op);
+      return;
+    end
     if (data_op.version < 0) begin
       mkc_tb_error($sformatf("CPU sees %s but not %s written before it", flag.describe(),
                              data_op.describe()));

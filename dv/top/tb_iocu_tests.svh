@@ -1,6 +1,9 @@
+`include "tb_iocu_tests_review.svh"
+
 // TEST SETUP
 // Test defaults are set before the plusargs are read, so a run line can still override them.
 function automatic void configure_test();
+  configure_review_test();
   case (cfg.test)
     "rand": begin
       cfg.w_early_percent = 10;
@@ -80,6 +83,17 @@ task automatic run_test();
     "same_line":         test_same_line();
     "late_b":            test_late_b();
     "early_b":           test_early_b();
+    "fence_read_tags":   test_fence_read_tags();
+    "second_failure":    test_second_failure();
+    "reset_ack_transit": test_reset_ack_transit();
+    "timeout_behind_write": test_timeout_behind_write();
+    "timeout_behind_read":  test_timeout_behind_read();
+    "reenable_fence":    test_reenable_fence();
+    "split_abort_flag":  test_split_abort_flag();
+    "chain_contained":   test_chain_contained();
+    "drop_w_lag":        test_drop_w_lag();
+    "tag_reuse_ack":     test_tag_reuse_ack();
+    "retry_timing":      test_retry_timing();
     default: mkc_tb_error($sformatf("unknown test %s", cfg.test));
   endcase
 endtask
@@ -213,6 +227,7 @@ task automatic test_reset_mid();
   traffic.shared_percent = 30;
   for (int round = 0; round < 3; round++) begin
     int blocked;
+    int reserved;
     int waited = 0;
     start_random(cfg.num_bursts / 4);
     do begin
@@ -220,9 +235,12 @@ task automatic test_reset_mid();
       waited++;
       blocked = 0;
       foreach (memory.lines[line]) if (memory.lines[line].blocked) blocked++;
-    end while ((blocked < 3 || waited < 200) && waited < 5000);
+      reserved = home.refused.size();
+    end while ((blocked < 3 || reserved == 0 || waited < 200) && waited < 5000);
     if (blocked < 3) mkc_tb_error($sformatf("round %0d: only %0d lines blocked before reset", round, blocked));
-    mkc_tb_note($sformatf("reset with %0d lines blocked and %0d home transactions", blocked, home.txns.size()));
+    if (reserved == 0) mkc_tb_error($sformatf("round %0d: no refused request waits for its resend at reset", round));
+    mkc_tb_note($sformatf("reset with %0d lines blocked, %0d resends owed, %0d credit grants unused and %0d home transactions",
+                          blocked, reserved, home.reserved_grants.sum(), home.txns.size()));
     assert_reset(mkc_tb_range(2, 20));
     foreach (memory.lines[line]) begin
       if (memory.lines[line].blocked) mkc_tb_error($sformatf("line 0x%0h still blocked after reset", line));
