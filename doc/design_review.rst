@@ -70,7 +70,7 @@ last column names the test or run that covers each row.
      - The abort marks every burst of the stream that is not fully split. Its
        remaining lines take no tag and answer SLVERR, and the mark survives a
        re-enable.
-     - not yet written
+     - ``top_split_abort_flag_mixed``
    * - R7
      - high
      - T1 (stream 5) holds line L, T2 (stream 3) waits on T1 and T3 waits on
@@ -78,7 +78,7 @@ last column names the test or run that covers each row.
        still in flight, so two operations are in flight on L.
      - A dropped write stays in its line's hazard chain until its predecessor
        releases it.
-     - not yet written
+     - ``top_chain_contained_mixed``, with the home model's line check in every ``top_*`` run
    * - R8
      - high
      - A dropped write frees tag 20 before its W beat arrives. Tag 20 goes to
@@ -86,7 +86,7 @@ last column names the test or run that covers each row.
        other stream commits the wrong data. The B also leaves before WLAST.
      - A dropped write keeps its tag until its W data has been taken and
        discarded, and no B is sent before WLAST.
-     - not yet written
+     - ``top_drop_w_lag_mixed``
    * - R9
      - high
      - Write F completes with an error. The error clears a strict read's
@@ -102,9 +102,10 @@ last column names the test or run that covers each row.
      - The bridge is reset while the home blocks lines for it and holds
        reserved credits. The lines stay blocked for good, and a reused tag
        deadlocks after reset.
-     - A home obligation: on a link reset the home abandons every outstanding
+     - A home obligation: on a link reset the home applies every acknowledge
+       the bridge has already sent, then abandons every other outstanding
        transaction of the bridge before it returns its initial credits.
-     - ``top_reset_mid_*`` (reset with lines blocked and credits handed out, then traffic to the same lines)
+     - ``top_reset_mid_*`` (reset with lines blocked and a refused request owed its resend, then traffic to the same lines) and ``top_reset_ack_transit_*``
    * - R11
      - medium
      - Strict reads and writes in one stream at 14 GB/s each way. Each read

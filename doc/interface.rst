@@ -968,9 +968,14 @@ keeps them.
   received waits for that acknowledge. The bridge frees a tag when it sends the
   acknowledge and may reuse it at once, and the acknowledge names only the tag,
   so without this rule the home could unblock or restore the wrong line.
-* On a link reset (``rst_n`` low) the home abandons every outstanding
-  transaction of the bridge, restores the lines it blocked and drops its
-  grants and reserved credits before it returns its initial credits.
+* On a link reset (``rst_n`` low) the home first applies every acknowledge
+  the bridge sent before the reset, whether it is still in transit or queued
+  at a slice, with commit or abort as sent. It then abandons every other
+  outstanding transaction of the bridge, restores the lines those
+  transactions blocked and drops its grants and reserved credits before it
+  returns its initial credits. An acknowledge that was sent is never undone,
+  so a flag committed before the reset never stands over data whose commit
+  was still on its way.
 
 Errors and containment
 ======================

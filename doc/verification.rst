@@ -85,6 +85,22 @@ use them as given.
      - uniform over 8 to 24 cycles
    * - Initial credits per TX lane and channel
      - 32
+   * - Acknowledge reaches its slice after the port
+     - 0 to 2 cycles, in port order
+
+The home sends a retry and its credit grant in cycles it reserves for them,
+ahead of other messages on their channel, and it checks both figures on every
+refusal. A request that finds no free cycle in the window is not refused.
+Directed tests can also plan the home's answer to the next request for a line:
+a fixed latency, a completion status, a hold until the test releases it, a
+dropped answer or a refusal. They can delay acknowledges per slice and let
+slices apply them out of port order.
+
+The home model also checks the line hazard from its side: a request for a
+line while another operation on that line is in flight is an error. A request
+on a tag whose previous write was acknowledged at the port, but whose
+acknowledge has not reached the slice yet, waits for it as the home
+obligation requires.
 
 Configurations
 ==============
@@ -268,6 +284,33 @@ Requirements and tests
      - Reset tests with AW, AR and APB in cycle 1, then traffic to the same
        lines
      - ``top_reset_mid_*``, ``top_first_cycle_*``, ``frontend_rand_reset``
+   * - A fenced strict read still gets a read tag when relaxed reads of its
+       ID ask for every tag
+     - Directed case with a slow write in the fence (long completion, late W
+       data, refusal), cycle watchdog
+     - ``top_fence_read_tags_default``
+   * - A second failure in a contained stream keeps its commit block
+     - Completions directed per line by the home model, F+2 rule
+     - ``top_second_failure_mixed``, ``top_second_failure_small``
+   * - Reset with a commit acknowledge still on its way to a slice
+     - Acknowledges held per slice, CPU observer across the reset
+     - ``top_reset_ack_transit_mixed``, ``top_reset_ack_transit_small``
+   * - An operation queued behind a timed-out line gets exactly one response
+     - Dropped home answer, short ``S_TIMEOUT``, response scoreboard and
+       watchdog, with the write ahead of a read and the read ahead of a write
+     - ``top_timeout_behind_write_mixed``, ``top_timeout_behind_read_mixed``
+   * - A strict read after a re-enable does not wait on a dropped write
+     - Dropped write queued behind a read that never finishes, watchdog
+     - ``top_reenable_fence_mixed``
+   * - A request on a reused tag reaches the home before the previous
+       acknowledge
+     - Acknowledges delayed at one slice, the home holds the request and
+       counts the holds
+     - ``top_tag_reuse_ack_small``, ``top_tag_reuse_ack_mixed``
+   * - The home model keeps the retry and credit grant figures above
+     - The home checks every retry and credit grant in every run, and the
+       test prints the measured range
+     - ``top_retry_timing_mixed``, ``top_retry_timing_grant_first_mixed``
    * - Every row of the design review
      - See *Design review*
      - see *Design review*

@@ -779,7 +779,8 @@ class mkc_tb_ref_model;
       if (op.must_abort) mkc_tb_error($sformatf("commit of failed %s", op.describe()));
       foreach (failures[op.stream][position]) begin
         mkc_tb_failure failure = failures[op.stream][position];
-        if (failure.definite && failure.age < op.age && cycle > failure.high + 2) begin
+        if (failure.definite && failure.age < op.age && cycle > failure.high + 2 &&
+            !reenabled_after(op.stream, failure, op.burst.addr_cycle)) begin
           mkc_tb_error($sformatf("commit of %s in cycle %0d after an older write of its stream failed in cycle %0d",
                                  op.describe(), cycle, failure.high));
         end
@@ -811,6 +812,15 @@ class mkc_tb_ref_model;
            (stream_writes[op.stream][0].ack_cycle >= 0 || stream_writes[op.stream][0].must_not_send)) begin
       void'(stream_writes[op.stream].pop_front());
     end
+  endfunction
+
+  // A failure does not reach writes accepted once a later re-enable has taken effect.
+  function bit reenabled_after(int stream, mkc_tb_failure failure, longint accepted);
+    foreach (stream_events[stream][position]) begin
+      mkc_tb_stream_event event_item = stream_events[stream][position];
+      if (event_item.kind == 2 && event_item.low > failure.high && event_item.high < accepted) return 1;
+    end
+    return 0;
   endfunction
 
   function void check_strict_commit(mkc_tb_line_op op, longint cycle);

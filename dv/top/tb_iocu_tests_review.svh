@@ -334,9 +334,12 @@ task automatic test_reenable_fence();
   longint      line_shared = traffic.data_line(1) + 7;
   longint      line_older  = traffic.data_line(0) + 1;
   longint      failure_cycle;
+  int          slow_latency = 0;
   start_up();
-  review_write_timeout(1, 1);
-  void'(review_plan(line_shared, 0, -1, -1, 0, 1));
+  // +slow_read=N answers the read after N cycles instead of never, to see what the fence waits on
+  void'($value$plusargs("slow_read=%d", slow_latency));
+  review_write_timeout(1, (slow_latency > 0) ? 0 : 1);
+  void'(review_plan(line_shared, 0, -1, (slow_latency > 0) ? slow_latency : -1, 0, slow_latency == 0));
   slow_read = traffic.make_full_read(1, line_shared, 1, 1, 0);
   traffic.ar_queue.push_back(slow_read);
   review_wait_request(slow_read.ops[0], "read of stream 1");

@@ -103,6 +103,13 @@ Failing tests:
   stream state are read when a burst leaves the AW input buffer, not in the cycle of its AW
   handshake as the specification requires, so an `S_CTRL` write that lands while the burst
   still waits changes its mode.
+- `top_timeout_behind_write_mixed`: a read queued on a line behind a write whose completion never
+  comes is never answered, because it is not armed until its request goes out and its request
+  never does. The rule for this case is being settled in *Mackerel-IOCU interface*, section
+  "Timeouts".
+- `top_reenable_fence_mixed`: a write dropped by containment while it waits on its line behind a
+  read that never finishes stays in the fence of a strict read accepted after the re-enable, so
+  the read never goes out.
 - `top_rand_drop_mixed`: with 1% of home responses dropped, writes younger than a timed-out
   write of the stream get their completions but are never acknowledged, and their lines stay
   blocked at the home until the cycle watchdog fires.
@@ -123,12 +130,10 @@ Not yet built or not yet run:
 - Directed top-level tests of the error paths and corner cases: a retried write older than
   completed successors, a failure after every successor has completed, a timeout in the cycle
   of its late completion, a partial write with a double-bit buffer error, re-enabling a stream
-  with reads in flight, drain and re-enable through APB (design review rows R6 to R9 have no
+  with reads in flight, drain and re-enable through APB (design review row R9 has no
   top-level test yet).
 - The failing-completion-to-interrupt latency is checked by an assertion in the containment
   checker (16 cycles) but not measured and printed by a test.
-- A directed test for the protocol model's tag-reuse counterexample (*Protocol models*): the
-  home obligation is in the specification, and the home model does not yet hold requests on it.
 - The mutant table (`dv/mutants/table.tsv`, 30 deliberate test bugs, 15 in control logic) is
   drawn but has not been run, and no unit's share is in CI yet. `make formal` runs
   outside CI and covers only the ordering engine. `make coverage` and `make pnr` do not exist yet.
