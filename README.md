@@ -107,6 +107,8 @@ Failing tests:
   comes is never answered, because it is not armed until its request goes out and its request
   never does. The rule for this case is being settled in *Mackerel-IOCU interface*, section
   "Timeouts".
+- `top_timeout_behind_read_mixed`: the same with a late-mode write queued behind a read whose data
+  never comes; the write never gets its B.
 - `top_reenable_fence_mixed`: a write dropped by containment while it waits on its line behind a
   read that never finishes stays in the fence of a strict read accepted after the re-enable, so
   the read never goes out.
