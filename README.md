@@ -80,7 +80,7 @@ Figures from the runs named in the last column. Each figure names the make targe
 | figure | target | measured | measured by |
 |---|---|---|---|
 | strictly ordered full-line writes, one stream, 8 slices, completion 30 to 60 cycles | 0.9 lines per cycle | 0.909, tracker lifetime 70.5 cycles | `make test` (`top_wr_throughput_default`) |
-| the same with 10% of requests retried | 0.75 lines per cycle | 0.725, tracker lifetime 89.2 cycles (missed) | `make test` (`top_wr_throughput_retry_default`) |
+| the same with 10% of requests retried | 0.75 lines per cycle | 0.741, tracker lifetime 87.6 cycles (missed) | `make test` (`top_wr_throughput_retry_default`) |
 | reads, 16 random IDs, bursts of 1 to 8 lines, latency 60 to 100 | 0.9 lines per cycle | 0.946, slot lifetime 100.3 cycles | `make test` (`top_rd_throughput_default`) |
 | strict reads and writes in one stream at once | 0.66 lines per cycle each way | writes 0.698, reads 0.595 (missed) | `make test` (`top_mixed_throughput_default`) |
 | commit rate of the ordering engine with every completion present | 1 line per cycle | 1.000 at 8, 32, 64 and 128 write trackers | `make test` (`order_engine_*`) |
@@ -118,8 +118,8 @@ Failing tests:
 
 Missed targets (each is the requirements' figure, measured by `make test`):
 
-- `top_wr_throughput_retry_default`: 0.725 lines per cycle with 10% of requests retried,
-  against 0.75; a tracker lives 89.2 cycles where the budget allows about 83.
+- `top_wr_throughput_retry_default`: 0.741 lines per cycle with 10% of requests retried,
+  against 0.75; a tracker lives 87.6 cycles where the budget allows about 83.
 - `top_mixed_throughput_default`: strict reads reach 0.595 lines per cycle against 0.66 while
   writes reach 0.698; a strict read burst waits about 259 cycles from AR to its first request.
 - `make synth`: worst setup slack -0.134 ns at the slow corner after two attempts. Every failing
