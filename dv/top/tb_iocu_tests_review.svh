@@ -4,13 +4,8 @@ function automatic void configure_review_test();
     "fence_read_tags": begin
       cfg.ar_valid_percent = 100;
       cfg.rready_percent   = 100;
-      cfg.w_lag_max        = 0;
-    end
-    "second_failure", "chain_contained": begin
-      cfg.w_lag_max = 0;
     end
     "reset_ack_transit": begin
-      cfg.w_lag_max           = 0;
       cfg.ack_delay_max       = 0;
       cfg.ack_order_per_slice = 1;
       cfg.ack_slice_delay[0]  = 60;
@@ -19,7 +14,6 @@ function automatic void configure_review_test();
     "tag_reuse_ack": begin
       cfg.aw_valid_percent    = 100;
       cfg.w_valid_percent     = 100;
-      cfg.w_lag_max           = 0;
       cfg.ack_delay_max       = 0;
       cfg.ack_order_per_slice = 1;
       cfg.ack_slice_delay[0]  = 40;
@@ -28,7 +22,6 @@ function automatic void configure_review_test();
       cfg.set_wr_latency(6, 12);
     end
     "split_abort_flag": begin
-      cfg.w_lag_max        = 0;
       cfg.cpu_poll_percent = 100;
       cfg.set_wr_latency(200, 240);
     end
