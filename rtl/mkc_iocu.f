@@ -28,6 +28,7 @@ rtl/units/mkc_rt_return.sv
 rtl/units/mkc_rd_tracker.sv
 rtl/units/mkc_fp_tx_credit.sv
 rtl/units/mkc_fp_rx_credit.sv
+rtl/units/mkc_fp_ready_queue.sv
 rtl/units/mkc_fp_req_lane.sv
 rtl/units/mkc_fp_tx_data.sv
 rtl/units/mkc_fp_rx.sv

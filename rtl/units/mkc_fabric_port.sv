@@ -82,6 +82,10 @@ module mkc_fabric_port
 
   logic [NWR-1:0]      retry_wr_resend_vec;
   logic [NRD-1:0]      retry_rd_resend_vec;
+  mkc_idx_event_t      retry_wr_resend_now;
+  mkc_idx_event_t      retry_rd_resend_now;
+  logic                wr_lane_resend_now_taken;
+  logic                rd_lane_resend_now_taken;
   logic [NWR-1:0]      wr_lane_resend_take_vec;
   logic [NRD-1:0]      rd_lane_resend_take_vec;
   mkc_idx_event_t      wr_lane_rx_sent;
@@ -121,6 +125,8 @@ module mkc_fabric_port
     .line_addr       (oe_all_wr_line_addr),
     .req_sent        (fp_all_wr_req_sent),
     .resend_vec      (retry_wr_resend_vec),
+    .resend_now      (retry_wr_resend_now),
+    .resend_now_taken (wr_lane_resend_now_taken),
     .resend_take_vec (wr_lane_resend_take_vec),
     .slice_write       (wr_lane_retry_slice),
     .slice_write_slice (wr_lane_retry_slice_value),
@@ -143,6 +149,8 @@ module mkc_fabric_port
     .line_addr       (oe_all_rd_line_addr),
     .req_sent        (fp_all_rd_req_sent),
     .resend_vec      (retry_rd_resend_vec),
+    .resend_now      (retry_rd_resend_now),
+    .resend_now_taken (rd_lane_resend_now_taken),
     .resend_take_vec (rd_lane_resend_take_vec),
     .slice_write       (rd_lane_retry_slice),
     .slice_write_slice (rd_lane_retry_slice_value),
@@ -275,6 +283,10 @@ module mkc_fabric_port
     .grant_slice   (fp_all_rx_req.slice),
     .wr_resend_vec (retry_wr_resend_vec),
     .rd_resend_vec (retry_rd_resend_vec),
+    .wr_resend_now (retry_wr_resend_now),
+    .rd_resend_now (retry_rd_resend_now),
+    .wr_resend_now_taken (wr_lane_resend_now_taken),
+    .rd_resend_now_taken (rd_lane_resend_now_taken),
     .wr_take_vec   (wr_lane_resend_take_vec),
     .rd_take_vec   (rd_lane_resend_take_vec),
     .wr_slice_write       (wr_lane_retry_slice),

@@ -1,4 +1,4 @@
-// One fabric request lane: resend or round-robin pick, then message formatting.
+// One fabric request lane: resend or oldest ready request, formatted in the pick cycle.
 module mkc_fp_req_lane
   import mkc_pkg::*;
 #(
@@ -17,9 +17,11 @@ module mkc_fp_req_lane
   output mkc_tag_event_t      req_sent,
 
   // RETRY QUEUE
-  input  logic [NUM_TAGS-1:0] resend_vec,
-  output logic [NUM_TAGS-1:0] resend_take_vec,  // one-hot, resend sent this cycle
-  output mkc_idx_event_t      slice_write,      // request being formatted
+  input  logic [NUM_TAGS-1:0] resend_vec,        // resends waiting from earlier cycles
+  input  mkc_idx_event_t      resend_now,        // matched by a credit grant this cycle
+  output logic                resend_now_taken,
+  output logic [NUM_TAGS-1:0] resend_take_vec,   // one-hot, waiting resend sent this cycle
+  output mkc_idx_event_t      slice_write,       // request sent this cycle
   output mkc_slice_t          slice_write_slice,
 
   // FABRIC
@@ -31,27 +33,23 @@ module mkc_fp_req_lane
   localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
 
   logic [CREDIT_W-1:0] credit_count;
+  logic                waiting_valid;
+  logic [NUM_TAGS-1:0] waiting_grant;
+  logic [INDEX_W-1:0]  waiting_index;
   logic                new_valid;
-  logic [NUM_TAGS-1:0] new_grant;
   logic [INDEX_W-1:0]  new_index;
-  logic                resend_valid;
-  logic [NUM_TAGS-1:0] resend_grant;
-  logic [INDEX_W-1:0]  resend_index;
+  logic                pick_resend;
   logic                pick_new;
   logic                pick_valid;
-  logic [NUM_TAGS-1:0] pick_onehot;
   logic [INDEX_W-1:0]  pick_index;
-
-  logic                pick_valid_s1;
-  logic [NUM_TAGS-1:0] pick_onehot_s1;
-  logic [INDEX_W-1:0]  pick_index_s1;
-  logic                pick_resend_s1;
-  mkc_line_addr_t      line_addr_s1;
-  mkc_req_info_t       req_info_s1;
-  mkc_slice_t          slice_s1;
+  mkc_line_addr_t      pick_line_addr;
+  mkc_req_info_t       pick_info;
+  mkc_slice_t          pick_slice;
 
   // PICK
-  // No tag goes out twice because the trackers drop a request bit in the cycle after its pick.
+  // Waiting resends are older than one matched in this cycle, and any resend goes ahead of a
+  // new request. No tag goes out twice because the trackers drop a request bit in the cycle
+  // after its pick.
   mkc_rr_arbiter #(
     .N (NUM_TAGS)
   ) u_resend_arbiter (
@@ -59,33 +57,42 @@ module mkc_fp_req_lane
     .rst_n   (rst_n),
     .req_i   (resend_vec),
     .take_i  (1'b1),
-    .valid_o (resend_valid),
-    .grant_o (resend_grant),
-    .index_o (resend_index)
+    .valid_o (waiting_valid),
+    .grant_o (waiting_grant),
+    .index_o (waiting_index)
   );
 
-  mkc_rr_arbiter #(
-    .N (NUM_TAGS)
-  ) u_new_arbiter (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .req_i   (req_vec),
-    .take_i  (pick_new),
-    .valid_o (new_valid),
-    .grant_o (new_grant),
-    .index_o (new_index)
+  mkc_fp_ready_queue #(
+    .NUM_TAGS (NUM_TAGS)
+  ) u_ready_queue (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .ready_vec (req_vec),
+    .out_valid (new_valid),
+    .out_index (new_index),
+    .out_take  (pick_new)
   );
 
-  assign pick_new   = ~resend_valid & new_valid & (credit_count != '0);
-  assign pick_valid = resend_valid | pick_new;
-  assign pick_onehot = resend_valid ? resend_grant : (new_grant & {NUM_TAGS{pick_new}});
-  assign pick_index  = resend_valid ? resend_index : new_index;
+  assign resend_now_taken = resend_now.valid & ~waiting_valid;
+  assign pick_resend      = waiting_valid | resend_now.valid;
+  assign pick_new         = ~pick_resend & new_valid & (credit_count != '0);
+  assign pick_valid       = pick_resend | pick_new;
+
+  always_comb begin
+    if (waiting_valid) begin
+      pick_index = waiting_index;
+    end else if (resend_now.valid) begin
+      pick_index = INDEX_W'(resend_now.tag);
+    end else begin
+      pick_index = new_index;
+    end
+  end
 
   assign req_sent.valid  = pick_valid;
   assign req_sent.tag    = IDX_W'(pick_index);
-  assign req_sent.resend = resend_valid;
+  assign req_sent.resend = pick_resend;
 
-  assign resend_take_vec = resend_grant & {NUM_TAGS{resend_valid}};
+  assign resend_take_vec = waiting_grant & {NUM_TAGS{waiting_valid}};
 
   // LANE CREDIT
   mkc_fp_tx_credit #(
@@ -99,57 +106,40 @@ module mkc_fp_req_lane
     .count_q    (credit_count)
   );
 
-  // PICK REGISTER
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pick_valid_s1 <= 1'b0;
-    end else begin
-      pick_valid_s1 <= pick_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pick_valid) begin
-      pick_onehot_s1 <= pick_onehot;
-      pick_index_s1  <= pick_index;
-      pick_resend_s1 <= resend_valid;
-    end
-  end
-
   // FORMAT
   always_comb begin
-    line_addr_s1 = '0;
-    req_info_s1  = '0;
+    pick_line_addr = '0;
+    pick_info      = '0;
     for (int unsigned i = 0; i < NUM_TAGS; i++) begin
-      if (pick_onehot_s1[i]) begin
-        line_addr_s1 |= line_addr[i];
-        req_info_s1  |= req_info[i];
+      if (pick_index == INDEX_W'(i)) begin
+        pick_line_addr |= line_addr[i];
+        pick_info      |= req_info[i];
       end
     end
   end
 
-  assign slice_s1 = mkc_slice_hash(line_addr_s1, NUM_SLICES);
+  assign pick_slice = mkc_slice_hash(pick_line_addr, NUM_SLICES);
 
-  assign slice_write.valid = pick_valid_s1;
-  assign slice_write.tag   = IDX_W'(pick_index_s1);
-  assign slice_write_slice = slice_s1;
+  assign slice_write.valid = pick_valid;
+  assign slice_write.tag   = IDX_W'(pick_index);
+  assign slice_write_slice = pick_slice;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fab_valid_q <= 1'b0;
     end else begin
-      fab_valid_q <= pick_valid_s1;
+      fab_valid_q <= pick_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pick_valid_s1) begin
-      fab_req_q.opcode    <= req_info_s1.opcode;
-      fab_req_q.relaxed   <= req_info_s1.relaxed;
-      fab_req_q.reserved  <= pick_resend_s1;
-      fab_req_q.slice     <= slice_s1;
-      fab_req_q.tag       <= TAG_W'(TAG_BASE) + TAG_W'(pick_index_s1);
-      fab_req_q.line_addr <= line_addr_s1;
+    if (pick_valid) begin
+      fab_req_q.opcode    <= pick_info.opcode;
+      fab_req_q.relaxed   <= pick_info.relaxed;
+      fab_req_q.reserved  <= pick_resend;
+      fab_req_q.slice     <= pick_slice;
+      fab_req_q.tag       <= TAG_W'(TAG_BASE) + TAG_W'(pick_index);
+      fab_req_q.line_addr <= pick_line_addr;
     end
   end
 

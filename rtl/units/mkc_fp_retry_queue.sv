@@ -25,6 +25,10 @@ module mkc_fp_retry_queue
   // REQUEST LANES
   output logic [NUM_WR_TRACKERS-1:0] wr_resend_vec,
   output logic [NUM_RD_TRACKERS-1:0] rd_resend_vec,
+  output mkc_idx_event_t             wr_resend_now,
+  output mkc_idx_event_t             rd_resend_now,
+  input  logic                       wr_resend_now_taken,
+  input  logic                       rd_resend_now_taken,
   input  logic [NUM_WR_TRACKERS-1:0] wr_take_vec,
   input  logic [NUM_RD_TRACKERS-1:0] rd_take_vec
 );
@@ -52,7 +56,9 @@ module mkc_fp_retry_queue
   logic                 append;
   mkc_tag_t             append_tail;
   logic                 pop_resend;          // head of the grant's slice goes out
-  logic                 retry_resend;        // the new retry goes out at once
+  logic                 retry_resend;        // the new retry is resent next cycle
+  logic                 grant_head_is_read;
+  logic                 pop_taken;
   logic [NUM_TAGS-1:0]  resend_q;
   logic [NUM_TAGS-1:0]  resend_set;
   logic [NUM_TAGS-1:0]  resend_clear;
@@ -187,10 +193,22 @@ module mkc_fp_retry_queue
   end
 
   // RESEND REQUESTS
+  // The head a credit grant pops goes to its lane in the same cycle, and waits only when the
+  // lane is busy with an older resend. A retry met by a waiting grant is resent a cycle later,
+  // because its tracker takes the retry in this cycle.
+  assign grant_head_is_read = ({1'b0, grant_head} >= (TAG_W + 1)'(NUM_WR_TRACKERS));
+
+  assign wr_resend_now.valid = pop_resend & ~grant_head_is_read;
+  assign wr_resend_now.tag   = IDX_W'(grant_head);
+  assign rd_resend_now.valid = pop_resend & grant_head_is_read;
+  assign rd_resend_now.tag   = IDX_W'(grant_head - TAG_W'(NUM_WR_TRACKERS));
+
+  assign pop_taken = grant_head_is_read ? rd_resend_now_taken : wr_resend_now_taken;
+
   always_comb begin
     resend_set = '0;
     for (int unsigned t = 0; t < NUM_TAGS; t++) begin
-      if ((pop_resend && (grant_head == TAG_W'(t))) ||
+      if ((pop_resend && !pop_taken && (grant_head == TAG_W'(t))) ||
           (retry_resend && (retry_tag == TAG_W'(t)))) begin
         resend_set[t] = 1'b1;
       end

@@ -3,6 +3,7 @@ rtl/common/mkc_find_first.sv
 rtl/common/mkc_rr_arbiter.sv
 rtl/units/mkc_fp_tx_credit.sv
 rtl/units/mkc_fp_rx_credit.sv
+rtl/units/mkc_fp_ready_queue.sv
 rtl/units/mkc_fp_req_lane.sv
 rtl/units/mkc_fp_tx_data.sv
 rtl/units/mkc_fp_rx.sv
