@@ -38,7 +38,11 @@ module mkc_fabric_port_checker
   input mkc_ack_t                   oe_all_ack_q,
   input logic                       fp_oe_ack_credit_ok,
   input mkc_rx_req_t                fp_all_rx_req,
-  input mkc_rx_rsp_t                fp_all_rx_rsp
+  input mkc_rx_rsp_t                fp_all_rx_rsp,
+  input logic [NUM_WR_TRACKERS-1:0] retry_wr_resend_vec,
+  input logic [NUM_RD_TRACKERS-1:0] retry_rd_resend_vec,
+  input mkc_idx_event_t             retry_wr_resend_now,
+  input mkc_idx_event_t             retry_rd_resend_now
 );
 
   localparam int unsigned NUM_TAGS    = NUM_WR_TRACKERS + NUM_RD_TRACKERS;
@@ -58,6 +62,19 @@ module mkc_fabric_port_checker
   logic                active_q;                  // cycle 1 after reset and later
   int                  reserved [NUM_SLICES];     // credit grants not yet used by a resend
   logic [NUM_TAGS-1:0] retry_open;                // retried, resend still due
+  longint              cycle_q;
+  longint              wr_ready_at [NUM_WR_TRACKERS];  // cycle the request bit rose
+  longint              rd_ready_at [NUM_RD_TRACKERS];
+  longint              wr_ready_now [NUM_WR_TRACKERS];
+  longint              rd_ready_now [NUM_RD_TRACKERS];
+  logic [NUM_WR_TRACKERS-1:0] wr_req_q;
+  logic [NUM_RD_TRACKERS-1:0] rd_req_q;
+  mkc_tag_event_t      wr_sent_q;
+  mkc_tag_event_t      rd_sent_q;
+  logic [NUM_WR_TRACKERS-1:0] wr_dropped;          // request fell unsent, an old queue place may remain
+  logic [NUM_RD_TRACKERS-1:0] rd_dropped;
+  logic                wr_overtaken;
+  logic                rd_overtaken;
 
   // CREDIT MODELS
   always_comb begin
@@ -139,6 +156,121 @@ module mkc_fabric_port_checker
       end
     end
   end
+
+  // READY ORDER
+  // A new request goes in the order the request bits rose. A line whose request once fell
+  // unsent may still hold the queue place of that earlier request.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q    <= 0;
+      wr_req_q   <= '0;
+      rd_req_q   <= '0;
+      wr_sent_q  <= '0;
+      rd_sent_q  <= '0;
+      wr_dropped <= '0;
+      rd_dropped <= '0;
+    end else begin
+      cycle_q   <= cycle_q + 1;
+      wr_req_q  <= wt_fp_req_vec;
+      rd_req_q  <= rt_fp_req_vec;
+      wr_sent_q <= fp_all_wr_req_sent;
+      rd_sent_q <= fp_all_rd_req_sent;
+      for (int unsigned t = 0; t < NUM_WR_TRACKERS; t++) begin
+        wr_ready_at[t] <= wr_ready_now[t];
+        if (!wt_fp_req_vec[t] && wr_req_q[t] && !(wr_sent_q.valid && (wr_sent_q.tag == IDX_W'(t)))) begin
+          wr_dropped[t] <= 1'b1;
+        end else if (fp_all_wr_req_sent.valid && !fp_all_wr_req_sent.resend &&
+                     (fp_all_wr_req_sent.tag == IDX_W'(t))) begin
+          wr_dropped[t] <= 1'b0;
+        end
+      end
+      for (int unsigned t = 0; t < NUM_RD_TRACKERS; t++) begin
+        rd_ready_at[t] <= rd_ready_now[t];
+        if (!rt_fp_req_vec[t] && rd_req_q[t] && !(rd_sent_q.valid && (rd_sent_q.tag == IDX_W'(t)))) begin
+          rd_dropped[t] <= 1'b1;
+        end else if (fp_all_rd_req_sent.valid && !fp_all_rd_req_sent.resend &&
+                     (fp_all_rd_req_sent.tag == IDX_W'(t))) begin
+          rd_dropped[t] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < NUM_WR_TRACKERS; t++) begin
+      wr_ready_now[t] = (wt_fp_req_vec[t] && !wr_req_q[t]) ? cycle_q : wr_ready_at[t];
+    end
+    for (int unsigned t = 0; t < NUM_RD_TRACKERS; t++) begin
+      rd_ready_now[t] = (rt_fp_req_vec[t] && !rd_req_q[t]) ? cycle_q : rd_ready_at[t];
+    end
+    wr_overtaken = 1'b0;
+    if (fp_all_wr_req_sent.valid && !fp_all_wr_req_sent.resend && !wr_dropped[fp_all_wr_req_sent.tag]) begin
+      for (int unsigned t = 0; t < NUM_WR_TRACKERS; t++) begin
+        wr_overtaken |= wt_fp_req_vec[t] && (wr_ready_now[t] < wr_ready_now[fp_all_wr_req_sent.tag]);
+      end
+    end
+    rd_overtaken = 1'b0;
+    if (fp_all_rd_req_sent.valid && !fp_all_rd_req_sent.resend && !rd_dropped[fp_all_rd_req_sent.tag]) begin
+      for (int unsigned t = 0; t < NUM_RD_TRACKERS; t++) begin
+        rd_overtaken |= rt_fp_req_vec[t] && (rd_ready_now[t] < rd_ready_now[fp_all_rd_req_sent.tag]);
+      end
+    end
+  end
+
+  property wr_oldest_ready_first;
+    @(posedge clk) disable iff (!rst_n)
+      !wr_overtaken;
+  endproperty
+  assert_wr_oldest_ready_first: assert property (wr_oldest_ready_first);
+
+  property rd_oldest_ready_first;
+    @(posedge clk) disable iff (!rst_n)
+      !rd_overtaken;
+  endproperty
+  assert_rd_oldest_ready_first: assert property (rd_oldest_ready_first);
+
+  // RESENDS AHEAD
+  // A matched or waiting resend keeps new requests off its lane. A resend matched in this cycle
+  // goes at once unless an older one takes the lane, and then it waits.
+  property wr_resend_ahead;
+    @(posedge clk) disable iff (!rst_n)
+      fp_all_wr_req_sent.valid && !fp_all_wr_req_sent.resend |->
+        (retry_wr_resend_vec == '0) && !retry_wr_resend_now.valid;
+  endproperty
+  assert_wr_resend_ahead: assert property (wr_resend_ahead);
+
+  property rd_resend_ahead;
+    @(posedge clk) disable iff (!rst_n)
+      fp_all_rd_req_sent.valid && !fp_all_rd_req_sent.resend |->
+        (retry_rd_resend_vec == '0) && !retry_rd_resend_now.valid;
+  endproperty
+  assert_rd_resend_ahead: assert property (rd_resend_ahead);
+
+  property wr_resend_now_sent;
+    @(posedge clk) disable iff (!rst_n)
+      retry_wr_resend_now.valid |-> fp_all_wr_req_sent.valid && fp_all_wr_req_sent.resend;
+  endproperty
+  assert_wr_resend_now_sent: assert property (wr_resend_now_sent);
+
+  property rd_resend_now_sent;
+    @(posedge clk) disable iff (!rst_n)
+      retry_rd_resend_now.valid |-> fp_all_rd_req_sent.valid && fp_all_rd_req_sent.resend;
+  endproperty
+  assert_rd_resend_now_sent: assert property (rd_resend_now_sent);
+
+  property wr_resend_now_kept;
+    @(posedge clk) disable iff (!rst_n)
+      retry_wr_resend_now.valid && (fp_all_wr_req_sent.tag != retry_wr_resend_now.tag) |=>
+        retry_wr_resend_vec[$past(retry_wr_resend_now.tag)];
+  endproperty
+  assert_wr_resend_now_kept: assert property (wr_resend_now_kept);
+
+  property rd_resend_now_kept;
+    @(posedge clk) disable iff (!rst_n)
+      retry_rd_resend_now.valid && (fp_all_rd_req_sent.tag != retry_rd_resend_now.tag) |=>
+        retry_rd_resend_vec[$past(retry_rd_resend_now.tag)];
+  endproperty
+  assert_rd_resend_now_kept: assert property (rd_resend_now_kept);
 
   // TX CREDITS
   for (genvar k = 0; k < TX_CHANNELS; k++) begin : g_tx

@@ -208,6 +208,7 @@ module tb_fabric_port
   int ded_percent;
   int inject_percent;
   int ack_skip_percent;
+  int drop_percent;
   int latency_min;
   int latency_max;
   int tx_init_credits [4];
@@ -222,6 +223,8 @@ module tb_fabric_port
   mkc_req_info_t         wr_info [NWR];
   mkc_req_info_t         rd_info [NRD];
   bit                    wr_aborted [NWR];
+  bit                    wr_req_driven [NWR];
+  bit                    rd_req_driven [NRD];
   int                    wr_gen [NWR];
   int                    wr_hold [NWR];
   int                    rd_hold [NRD];
@@ -234,6 +237,13 @@ module tb_fabric_port
   int                    resend_count [NUM_TAGS];
   int                    resend_base [NUM_TAGS];   // resend count at allocation
   int                    ack_candidates [$];
+
+  // LANE ORDER MODEL
+  int                    ready_cycle [NUM_TAGS];   // cycle the request bit was first driven
+  bit                    ready_stale [NUM_TAGS];   // a request dropped unsent, its old queue place may remain
+  int                    resend_due [NUM_TAGS];    // cycle from which a resend is owed, -1 for none
+  int                    model_list [NUM_SLICES][$];
+  int                    model_grants [NUM_SLICES];
 
   // HOME MODEL
   home_state_e           home_state [NUM_TAGS];
@@ -256,6 +266,9 @@ module tb_fabric_port
   int errors;
   int sent_count [4];
   int retries_sent;
+  int order_checks;
+  int resends_checked;
+  int drops;
   int errors_injected;
   int errors_seen;
 
@@ -832,6 +845,77 @@ module tb_fabric_port
     end
   endtask
 
+  // LANE ORDER
+  // The retry lists are kept here from the decoded retries and credit grants. A grant that pops
+  // a listed tag owes its resend in the same cycle, and a retry that meets an unmatched grant
+  // owes it from the next cycle.
+  function automatic int fabric_slice(int tag);
+    return int'(slice_of((tag < NWR) ? wr_line[tag] : rd_line[tag-NWR]));
+  endfunction
+
+  function automatic void model_retry_lists();
+    int grant_slice = -1;
+    int retry_tag   = -1;
+    if (fp_all_rx_req.valid && fp_all_rx_req.kind == FAB_CREDIT_GRANT) grant_slice = int'(fp_all_rx_req.slice);
+    if (fp_all_rx_rsp.valid && fp_all_rx_rsp.kind == FAB_RETRY) begin
+      retry_tag = fp_all_rx_rsp.is_read ? NWR + int'(fp_all_rx_rsp.tag) : int'(fp_all_rx_rsp.tag);
+    end
+    if (grant_slice >= 0) begin
+      if (model_list[grant_slice].size() > 0) begin
+        resend_due[model_list[grant_slice].pop_front()] = cycle;
+      end else begin
+        model_grants[grant_slice]++;
+      end
+    end
+    if (retry_tag >= 0) begin
+      int s = fabric_slice(retry_tag);
+      if (model_list[s].size() == 0 && model_grants[s] > 0) begin
+        model_grants[s]--;
+        resend_due[retry_tag] = cycle + 1;
+      end else begin
+        model_list[s].push_back(retry_tag);
+      end
+    end
+  endfunction
+
+  // A resend goes only once its grant is matched, and ahead of every new request of its lane.
+  // New requests go in the order their request bits rose, except a line whose request once
+  // dropped unsent, which may still hold its old place.
+  function automatic void check_lane(int lane, mkc_tag_event_t sent);
+    int first = (lane == TX_WR) ? 0 : NWR;
+    int last  = (lane == TX_WR) ? NWR : NUM_TAGS;
+    int tag;
+    if (!sent.valid) return;
+    tag = first + int'(sent.tag);
+    if (sent.resend) begin
+      if (resend_due[tag] < 0 || resend_due[tag] > cycle) begin
+        fail($sformatf("resend of tag %0d before a credit grant matched it", tag));
+      end
+      resend_due[tag] = -1;
+      resends_checked++;
+      return;
+    end
+    for (int u = first; u < last; u++) begin
+      bit waiting = (u < NWR) ? wr_req_driven[u] : rd_req_driven[u-NWR];
+      if (resend_due[u] >= 0 && resend_due[u] <= cycle) begin
+        fail($sformatf("new request of tag %0d while the resend of tag %0d is owed since cycle %0d",
+                       tag, u, resend_due[u]));
+      end
+      if (u != tag && waiting && ready_cycle[u] < ready_cycle[tag] && !ready_stale[tag]) begin
+        fail($sformatf("tag %0d, ready in cycle %0d, went ahead of tag %0d, ready in cycle %0d",
+                       tag, ready_cycle[tag], u, ready_cycle[u]));
+      end
+    end
+    ready_stale[tag] = 1'b0;
+    order_checks++;
+  endfunction
+
+  function automatic void check_lanes();
+    model_retry_lists();
+    check_lane(TX_WR, fp_all_wr_req_sent);
+    check_lane(TX_RD, fp_all_rd_req_sent);
+  endfunction
+
   // Acknowledge picks, one a cycle, taken only with the port's credit.
   task automatic ordering_engine();
     mkc_ack_t next;
@@ -884,6 +968,17 @@ module tb_fabric_port
       if (rd_hold[r] > 0) rd_hold[r]--;
     end
     if (!random_alloc) return;
+
+    // an aborted line drops its request unsent and frees its tag
+    if (rnd(0, 99) < drop_percent) begin
+      int t = rnd(0, NWR - 1);
+      if (wr_state[t] == T_READY) begin
+        wr_state[t]    = T_IDLE;
+        ready_stale[t] = 1'b1;
+        drops++;
+      end
+    end
+
     for (int k = 0; k < 4; k++) begin
       int t = rnd(0, NWR - 1);
       int r = rnd(0, NRD - 1);
@@ -927,12 +1022,16 @@ module tb_fabric_port
 
   task automatic drive_trackers();
     for (int t = 0; t < NWR; t++) begin
+      if ((wr_state[t] == T_READY) && !wr_req_driven[t]) ready_cycle[t] = cycle;
+      wr_req_driven[t]        = (wr_state[t] == T_READY);
       wt_fp_req_vec[t]       <= (wr_state[t] == T_READY);
       wt_fp_data_vec[t]      <= (wr_state[t] == T_GRANTED);
       wt_fp_req_info[t]      <= wr_info[t];
       oe_all_wr_line_addr[t] <= wr_line[t];
     end
     for (int r = 0; r < NRD; r++) begin
+      if ((rd_state[r] == T_READY) && !rd_req_driven[r]) ready_cycle[NWR+r] = cycle;
+      rd_req_driven[r]        = (rd_state[r] == T_READY);
       rt_fp_req_vec[r]       <= (rd_state[r] == T_READY);
       rt_fp_req_info[r]      <= rd_info[r];
       oe_all_rd_line_addr[r] <= rd_line[r];
@@ -957,7 +1056,15 @@ module tb_fabric_port
       resend_count[t]     = 0;
       resend_base[t]      = 0;
     end
-    for (int s = 0; s < NUM_SLICES; s++) home_reserved[s] = 0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      home_reserved[s] = 0;
+      model_list[s].delete();
+      model_grants[s] = 0;
+    end
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      resend_due[t]  = -1;
+      ready_stale[t] = 1'b0;
+    end
     for (int ch = 0; ch < 4; ch++) begin
       tx_credits[ch] = 0;
       tx_pending[ch] = tx_init_credits[ch];
@@ -994,6 +1101,7 @@ module tb_fabric_port
     end else begin
       check_forwards();
       check_errors();
+      check_lanes();
       if (fab_txreq_wr_valid) home_request(TX_WR, fab_txreq_wr);
       if (fab_txreq_rd_valid) home_request(TX_RD, fab_txreq_rd);
       if (fab_txdat_valid) home_data_flit();
@@ -1115,6 +1223,7 @@ module tb_fabric_port
     ded_percent       = 0;
     inject_percent    = 0;
     ack_skip_percent  = 10;
+    drop_percent      = 0;
     latency_min       = 1;
     latency_max       = 4;
     tx_init_credits   = '{16, 16, 16, 16};
@@ -1311,6 +1420,60 @@ module tb_fabric_port
     drain("protocol errors");
   endtask
 
+  // DIRECTED: NEW REQUESTS IN READY ORDER
+  // Four lines become ready in each cycle, every group on lower tags than the group before, so
+  // a pick by tag number would send the younger groups first. The lane check does the rest.
+  task automatic test_ready_order();
+    int groups = (NWR / 4 < 4) ? NWR / 4 : 4;
+    int checks = order_checks;
+    for (int group = 0; group < groups; group++) begin
+      for (int k = 0; k < 4; k++) begin
+        int t = NWR - 1 - 4 * group - k;
+        allocate_write(t, {$urandom, $urandom});
+        allocate_read(NRD - 1 - 4 * group - k, {$urandom, $urandom});
+      end
+      wait_cycles(1);
+    end
+    drain("ready order");
+    if (order_checks - checks != 8 * groups) fail($sformatf("ready order: %0d picks checked", order_checks - checks));
+  endtask
+
+  // DIRECTED: A RESEND GOES AHEAD OF WAITING NEW REQUESTS
+  // New lines keep the lanes busy while a credit grant matches a refused write and a refused
+  // read, and each resend must go in the cycle its grant is decoded.
+  task automatic test_resend_ahead();
+    int s = rnd(0, NUM_SLICES - 1);
+    int t = idle_write();
+    int r = idle_read();
+    int waited;
+    int resent;
+    home_force_retry[t]     = 1'b1;
+    home_force_retry[NWR+r] = 1'b1;
+    allocate_write(t, line_in_slice(s));
+    allocate_read(r, line_in_slice(s));
+    wait_home_state(t, H_HELD, 50, "resend ahead");
+    wait_home_state(NWR + r, H_HELD, 50, "resend ahead");
+    send_retry(t, 0);
+    send_retry(NWR + r, 1);
+    wait_write_state(t, T_RETRY, 20, "resend ahead");
+    wait_read_state(r, T_RETRY, 20, "resend ahead");
+    alloc_percent = 100;
+    random_alloc  = 1'b1;
+    wait_cycles(6);
+    send_credit_grant(s, 0);
+    send_credit_grant(s, 1);
+    waited = 0;
+    resent = resends_checked;
+    while (resends_checked - resent < 2 && waited < 20) begin
+      @(negedge clk);
+      waited++;
+    end
+    random_alloc  = 1'b0;
+    alloc_percent = 50;
+    if (resends_checked - resent < 2) fail("resend ahead: resends not sent");
+    drain("resend ahead");
+  endtask
+
   // RANDOM TRAFFIC
   task automatic run_random(string what, int cycles);
     random_alloc = 1'b1;
@@ -1358,6 +1521,9 @@ module tb_fabric_port
     cycle  = 0;
     errors = 0;
     retries_sent = 0;
+    order_checks = 0;
+    resends_checked = 0;
+    drops = 0;
     errors_injected = 0;
     errors_seen = 0;
     sent_count = '{0, 0, 0, 0};
@@ -1384,6 +1550,8 @@ module tb_fabric_port
     test_abort_after_retry();
     test_same_cycle();
     test_protocol_errors();
+    test_ready_order();
+    test_resend_ahead();
     $display("RESULT directed cases done at cycle %0d, errors %0d", cycle, errors);
 
     measure_throughput();
@@ -1392,6 +1560,7 @@ module tb_fabric_port
     tx_init_credits = '{1, 1, 1, BEATS};
     tx_return_min   = 5;
     tx_return_max   = 30;
+    drop_percent    = 20;
     do_reset(4);
     run_random("starved credits", 3000);
 
@@ -1402,6 +1571,7 @@ module tb_fabric_port
     poison_percent    = 5;
     ded_percent       = 3;
     inject_percent    = 2;
+    drop_percent      = 10;
     latency_max       = 40;
     tx_return_max     = 6;
     random_alloc      = 1'b1;
@@ -1411,6 +1581,9 @@ module tb_fabric_port
 
     $display("RESULT retries %0d, protocol errors injected %0d reported %0d",
              retries_sent, errors_injected, errors_seen);
+    $display("RESULT lane order: %0d new requests and %0d resends checked, %0d requests dropped unsent",
+             order_checks, resends_checked, drops);
+    if (order_checks == 0 || resends_checked == 0 || drops == 0) fail("lane order checks did not run");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
