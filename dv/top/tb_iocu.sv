@@ -587,6 +587,7 @@ module tb_iocu
     end
   endfunction
 
+  `include "mkc_tb_lifetime.svh"
   `include "tb_iocu_tests.svh"
 
   initial begin
