@@ -315,9 +315,24 @@ Fabric port
 ===========
 
 TX requests use two lanes. Each cycle each lane sends a resend if one is
-ready, else a new request picked round robin from the request vector when the
-lane counter is above zero. The slice comes from ``mkc_slice_hash`` on the
-line address in the engine's arrays. Request outputs are registered.
+owed, else the new request whose line became ready first, when the lane
+counter is above zero. The pick, the read of the line address from the
+engine's arrays and the slice hash (``mkc_slice_hash``) share one stage, and
+the request leaves from the output register in the next cycle. A request bit
+that rises in cycle n is therefore at the port in cycle n+1 when the lane is
+free.
+
+Strict writes commit in order, so a line requested late holds back every
+younger write of its stream. We keep new requests in ready order with a queue
+of tags per lane (``mkc_fp_ready_queue``) that holds each tag at most once. A
+tag is fresh when its request bit is set and it has no entry. At most four
+lines can become ready in one cycle: a W line and the unblocks from a write
+retire, a drop retire and a read release. The two lowest and two highest fresh
+tags are found in parallel and enter together, and any fifth would wait a
+cycle. When the queue is empty the lowest fresh tag goes out at once without
+entering it. An entry whose request bit has dropped (its line was aborted
+before it was sent) is popped unsent. If that tag becomes ready again while
+the stale entry still waits, it keeps the older place.
 
 The data channel picks a granted tag round robin once it holds credits for
 all of its flits, counting flits already committed to, reads the buffer rows
@@ -344,6 +359,12 @@ The retry lists are one linked list per slice through a next pointer per tag,
 with a head and tail per slice and a count of unmatched credit grants. A retry
 is filed under the slice of its own request (the hash), not the message field.
 A credit grant with a slice of ``NUM_SLICES`` or more is a protocol error.
+
+A credit grant that pops a listed tag hands it to its lane in the decode
+cycle, so a grant at the port in cycle n gives a resend at the port in cycle
+n+2. A retry that meets an unmatched grant is resent one cycle later, because
+its tracker takes the retry in the decode cycle. Resends that cannot go at
+once wait in one bit per tag and go ahead of a newly matched one.
 
 Containment
 ===========
@@ -607,6 +628,10 @@ The deep logic gets a stage of its own in every case.
    * - Hazard CAM
      - Two 42-bit compares against up to 256 entries and against each other,
        then the tail match and predecessor encode, in one stage.
+   * - Request pick
+     - The queue head, a waiting resend or one matched by a credit grant in
+       this cycle, then the line address read across the lane's tags and the
+       slice hash, in one stage. This path has not been through synthesis yet.
    * - R scheduler
      - Per-ID head and line-ready check over the read burst table, then a
        round-robin pick, with the buffer read in the next stage.
