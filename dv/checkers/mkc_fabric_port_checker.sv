@@ -21,6 +21,7 @@ module mkc_fabric_port_checker
   input mkc_fab_wdat_t              fab_txdat,
   input logic                       fab_txdat_credit,
   input logic                       fab_rxreq_valid,
+  input mkc_fab_rxreq_t             fab_rxreq,
   input logic                       fab_rxreq_credit,
   input logic                       fab_rxrsp_valid,
   input logic                       fab_rxrsp_credit,
@@ -41,8 +42,10 @@ module mkc_fabric_port_checker
   input mkc_rx_rsp_t                fp_all_rx_rsp,
   input logic [NUM_WR_TRACKERS-1:0] retry_wr_resend_vec,
   input logic [NUM_RD_TRACKERS-1:0] retry_rd_resend_vec,
-  input mkc_idx_event_t             retry_wr_resend_now,
-  input mkc_idx_event_t             retry_rd_resend_now
+  input mkc_idx_event_t             retry_wr_pop_now,
+  input mkc_idx_event_t             retry_rd_pop_now,
+  input logic                       retry_wr_fast_valid,
+  input logic                       retry_rd_fast_valid
 );
 
   localparam int unsigned NUM_TAGS    = NUM_WR_TRACKERS + NUM_RD_TRACKERS;
@@ -129,8 +132,8 @@ module mkc_fabric_port_checker
     end else begin
       for (int s = 0; s < NUM_SLICES; s++) begin
         reserved[s] <= reserved[s]
-            + int'(fp_all_rx_req.valid && (fp_all_rx_req.kind == FAB_CREDIT_GRANT) &&
-                   (fp_all_rx_req.slice == SLICE_W'(s)))
+            + int'(fab_rxreq_valid && (fab_rxreq.kind == FAB_CREDIT_GRANT) &&
+                   (fab_rxreq.slice == SLICE_W'(s)))
             - int'(fab_txreq_wr_valid && fab_txreq_wr.reserved && (fab_txreq_wr.slice == SLICE_W'(s)))
             - int'(fab_txreq_rd_valid && fab_txreq_rd.reserved && (fab_txreq_rd.slice == SLICE_W'(s)));
       end
@@ -230,47 +233,55 @@ module mkc_fabric_port_checker
   assert_rd_oldest_ready_first: assert property (rd_oldest_ready_first);
 
   // RESENDS AHEAD
-  // A matched or waiting resend keeps new requests off its lane. A resend matched in this cycle
-  // goes at once unless an older one takes the lane, and then it waits.
+  // A resend matched in this cycle or waiting keeps new requests off its lane. A matched
+  // resend goes at once from its formatted copy or waits to the next cycle.
   property wr_resend_ahead;
     @(posedge clk) disable iff (!rst_n)
       fp_all_wr_req_sent.valid && !fp_all_wr_req_sent.resend |->
-        (retry_wr_resend_vec == '0) && !retry_wr_resend_now.valid;
+        (retry_wr_resend_vec == '0) && !retry_wr_pop_now.valid;
   endproperty
   assert_wr_resend_ahead: assert property (wr_resend_ahead);
 
   property rd_resend_ahead;
     @(posedge clk) disable iff (!rst_n)
       fp_all_rd_req_sent.valid && !fp_all_rd_req_sent.resend |->
-        (retry_rd_resend_vec == '0) && !retry_rd_resend_now.valid;
+        (retry_rd_resend_vec == '0) && !retry_rd_pop_now.valid;
   endproperty
   assert_rd_resend_ahead: assert property (rd_resend_ahead);
 
-  property wr_resend_now_sent;
+  property wr_fast_resend_sent;
     @(posedge clk) disable iff (!rst_n)
-      retry_wr_resend_now.valid |-> fp_all_wr_req_sent.valid && fp_all_wr_req_sent.resend;
+      retry_wr_fast_valid |->
+        fp_all_wr_req_sent.valid && fp_all_wr_req_sent.resend &&
+        (fp_all_wr_req_sent.tag == retry_wr_pop_now.tag) ##1
+        fab_txreq_wr_valid && fab_txreq_wr.reserved &&
+        (fab_txreq_wr.tag == TAG_W'($past(retry_wr_pop_now.tag)));
   endproperty
-  assert_wr_resend_now_sent: assert property (wr_resend_now_sent);
+  assert_wr_fast_resend_sent: assert property (wr_fast_resend_sent);
 
-  property rd_resend_now_sent;
+  property rd_fast_resend_sent;
     @(posedge clk) disable iff (!rst_n)
-      retry_rd_resend_now.valid |-> fp_all_rd_req_sent.valid && fp_all_rd_req_sent.resend;
+      retry_rd_fast_valid |->
+        fp_all_rd_req_sent.valid && fp_all_rd_req_sent.resend &&
+        (fp_all_rd_req_sent.tag == retry_rd_pop_now.tag) ##1
+        fab_txreq_rd_valid && fab_txreq_rd.reserved &&
+        (fab_txreq_rd.tag == TAG_W'(NUM_WR_TRACKERS) + TAG_W'($past(retry_rd_pop_now.tag)));
   endproperty
-  assert_rd_resend_now_sent: assert property (rd_resend_now_sent);
+  assert_rd_fast_resend_sent: assert property (rd_fast_resend_sent);
 
-  property wr_resend_now_kept;
+  property wr_popped_resend_kept;
     @(posedge clk) disable iff (!rst_n)
-      retry_wr_resend_now.valid && (fp_all_wr_req_sent.tag != retry_wr_resend_now.tag) |=>
-        retry_wr_resend_vec[$past(retry_wr_resend_now.tag)];
+      retry_wr_pop_now.valid && !retry_wr_fast_valid |=>
+        retry_wr_resend_vec[$past(retry_wr_pop_now.tag)];
   endproperty
-  assert_wr_resend_now_kept: assert property (wr_resend_now_kept);
+  assert_wr_popped_resend_kept: assert property (wr_popped_resend_kept);
 
-  property rd_resend_now_kept;
+  property rd_popped_resend_kept;
     @(posedge clk) disable iff (!rst_n)
-      retry_rd_resend_now.valid && (fp_all_rd_req_sent.tag != retry_rd_resend_now.tag) |=>
-        retry_rd_resend_vec[$past(retry_rd_resend_now.tag)];
+      retry_rd_pop_now.valid && !retry_rd_fast_valid |=>
+        retry_rd_resend_vec[$past(retry_rd_pop_now.tag)];
   endproperty
-  assert_rd_resend_now_kept: assert property (rd_resend_now_kept);
+  assert_rd_popped_resend_kept: assert property (rd_popped_resend_kept);
 
   // TX CREDITS
   for (genvar k = 0; k < TX_CHANNELS; k++) begin : g_tx

@@ -188,11 +188,12 @@ function automatic void lifetime_report();
         resend_to_completion += record.completion - record.resend;
       end
     end
+    if (count == 0) continue;
     $display("RESULT lifetime_%s lines=%0d start_to_request=%s request_to_completion=%s completion_to_ack=%s ack_to_reuse=%s",
              name, count, lifetime_average(to_request, count),
              lifetime_average(to_completion, count), lifetime_average(to_ack, count),
              lifetime_average(to_reuse, reused));
-    if (retried && count > 0) begin
+    if (retried) begin
       $display("RESULT lifetime_retry_path lines=%0d request_to_retry=%s retry_to_credit_grant=%s credit_grant_to_resend=%s resend_to_completion=%s",
                matched, lifetime_average(to_retry, matched), lifetime_average(retry_to_grant, matched),
                lifetime_average(grant_to_resend, matched), lifetime_average(resend_to_completion, matched));

@@ -82,10 +82,12 @@ module mkc_fabric_port
 
   logic [NWR-1:0]      retry_wr_resend_vec;
   logic [NRD-1:0]      retry_rd_resend_vec;
-  mkc_idx_event_t      retry_wr_resend_now;
-  mkc_idx_event_t      retry_rd_resend_now;
-  logic                wr_lane_resend_now_taken;
-  logic                rd_lane_resend_now_taken;
+  mkc_idx_event_t      retry_wr_pop_now;
+  mkc_idx_event_t      retry_rd_pop_now;
+  logic                retry_wr_fast_valid;
+  logic                retry_rd_fast_valid;
+  mkc_fab_req_t        retry_fast_req;
+  logic                port_credit_grant;
   logic [NWR-1:0]      wr_lane_resend_take_vec;
   logic [NRD-1:0]      rd_lane_resend_take_vec;
   mkc_idx_event_t      wr_lane_rx_sent;
@@ -125,8 +127,9 @@ module mkc_fabric_port
     .line_addr       (oe_all_wr_line_addr),
     .req_sent        (fp_all_wr_req_sent),
     .resend_vec      (retry_wr_resend_vec),
-    .resend_now      (retry_wr_resend_now),
-    .resend_now_taken (wr_lane_resend_now_taken),
+    .pop_now         (retry_wr_pop_now),
+    .fast_valid      (retry_wr_fast_valid),
+    .fast_req        (retry_fast_req),
     .resend_take_vec (wr_lane_resend_take_vec),
     .slice_write       (wr_lane_retry_slice),
     .slice_write_slice (wr_lane_retry_slice_value),
@@ -149,8 +152,9 @@ module mkc_fabric_port
     .line_addr       (oe_all_rd_line_addr),
     .req_sent        (fp_all_rd_req_sent),
     .resend_vec      (retry_rd_resend_vec),
-    .resend_now      (retry_rd_resend_now),
-    .resend_now_taken (rd_lane_resend_now_taken),
+    .pop_now         (retry_rd_pop_now),
+    .fast_valid      (retry_rd_fast_valid),
+    .fast_req        (retry_fast_req),
     .resend_take_vec (rd_lane_resend_take_vec),
     .slice_write       (rd_lane_retry_slice),
     .slice_write_slice (rd_lane_retry_slice_value),
@@ -269,6 +273,11 @@ module mkc_fabric_port
   assign fp_cu_err[0] = rx_cu_err_q;
 
   // RETRY QUEUE
+  // Credit grants are matched in their arrival cycle, ahead of the input register. A slice
+  // past NUM_SLICES is left to the decode stage, which reports it.
+  assign port_credit_grant = fab_rxreq_valid & (fab_rxreq.kind == FAB_CREDIT_GRANT) &
+                             ({1'b0, fab_rxreq.slice} < (SLICE_W + 1)'(NUM_SLICES));
+
   mkc_fp_retry_queue #(
     .NUM_WR_TRACKERS (NWR),
     .NUM_RD_TRACKERS (NRD),
@@ -279,14 +288,19 @@ module mkc_fabric_port
     .retry_valid   (fp_all_rx_rsp.valid & (fp_all_rx_rsp.kind == FAB_RETRY)),
     .retry_is_read (fp_all_rx_rsp.is_read),
     .retry_index   (fp_all_rx_rsp.tag),
-    .grant_valid   (fp_all_rx_req.valid & (fp_all_rx_req.kind == FAB_CREDIT_GRANT)),
-    .grant_slice   (fp_all_rx_req.slice),
+    .grant_valid   (port_credit_grant),
+    .grant_slice   (fab_rxreq.slice),
+    .wt_fp_req_info      (wt_fp_req_info),
+    .rt_fp_req_info      (rt_fp_req_info),
+    .oe_all_wr_line_addr (oe_all_wr_line_addr),
+    .oe_all_rd_line_addr (oe_all_rd_line_addr),
     .wr_resend_vec (retry_wr_resend_vec),
     .rd_resend_vec (retry_rd_resend_vec),
-    .wr_resend_now (retry_wr_resend_now),
-    .rd_resend_now (retry_rd_resend_now),
-    .wr_resend_now_taken (wr_lane_resend_now_taken),
-    .rd_resend_now_taken (rd_lane_resend_now_taken),
+    .wr_pop_now    (retry_wr_pop_now),
+    .rd_pop_now    (retry_rd_pop_now),
+    .wr_fast_valid (retry_wr_fast_valid),
+    .rd_fast_valid (retry_rd_fast_valid),
+    .fast_req      (retry_fast_req),
     .wr_take_vec   (wr_lane_resend_take_vec),
     .rd_take_vec   (rd_lane_resend_take_vec),
     .wr_slice_write       (wr_lane_retry_slice),

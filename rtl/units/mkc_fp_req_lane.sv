@@ -18,8 +18,9 @@ module mkc_fp_req_lane
 
   // RETRY QUEUE
   input  logic [NUM_TAGS-1:0] resend_vec,        // resends waiting from earlier cycles
-  input  mkc_idx_event_t      resend_now,        // matched by a credit grant this cycle
-  output logic                resend_now_taken,
+  input  mkc_idx_event_t      pop_now,           // matched by a credit grant this cycle
+  input  logic                fast_valid,        // and sent from its formatted copy
+  input  mkc_fab_req_t        fast_req,
   output logic [NUM_TAGS-1:0] resend_take_vec,   // one-hot, waiting resend sent this cycle
   output mkc_idx_event_t      slice_write,       // request sent this cycle
   output mkc_slice_t          slice_write_slice,
@@ -38,7 +39,7 @@ module mkc_fp_req_lane
   logic [INDEX_W-1:0]  waiting_index;
   logic                new_valid;
   logic [INDEX_W-1:0]  new_index;
-  logic                pick_resend;
+  logic                pick_waiting;
   logic                pick_new;
   logic                pick_valid;
   logic [INDEX_W-1:0]  pick_index;
@@ -47,9 +48,8 @@ module mkc_fp_req_lane
   mkc_slice_t          pick_slice;
 
   // PICK
-  // Waiting resends are older than one matched in this cycle, and any resend goes ahead of a
-  // new request. No tag goes out twice because the trackers drop a request bit in the cycle
-  // after its pick.
+  // A resend matched in this cycle goes first, then waiting resends, then new requests. No
+  // tag goes out twice because the trackers drop a request bit in the cycle after its pick.
   mkc_rr_arbiter #(
     .N (NUM_TAGS)
   ) u_resend_arbiter (
@@ -73,26 +73,16 @@ module mkc_fp_req_lane
     .out_take  (pick_new)
   );
 
-  assign resend_now_taken = resend_now.valid & ~waiting_valid;
-  assign pick_resend      = waiting_valid | resend_now.valid;
-  assign pick_new         = ~pick_resend & new_valid & (credit_count != '0);
-  assign pick_valid       = pick_resend | pick_new;
+  assign pick_waiting = ~fast_valid & waiting_valid;
+  assign pick_new     = ~fast_valid & ~waiting_valid & ~pop_now.valid & new_valid & (credit_count != '0);
+  assign pick_valid   = pick_waiting | pick_new;
+  assign pick_index   = pick_waiting ? waiting_index : new_index;
 
-  always_comb begin
-    if (waiting_valid) begin
-      pick_index = waiting_index;
-    end else if (resend_now.valid) begin
-      pick_index = INDEX_W'(resend_now.tag);
-    end else begin
-      pick_index = new_index;
-    end
-  end
+  assign req_sent.valid  = fast_valid | pick_valid;
+  assign req_sent.tag    = fast_valid ? pop_now.tag : IDX_W'(pick_index);
+  assign req_sent.resend = fast_valid | pick_waiting;
 
-  assign req_sent.valid  = pick_valid;
-  assign req_sent.tag    = IDX_W'(pick_index);
-  assign req_sent.resend = pick_resend;
-
-  assign resend_take_vec = waiting_grant & {NUM_TAGS{waiting_valid}};
+  assign resend_take_vec = waiting_grant & {NUM_TAGS{pick_waiting}};
 
   // LANE CREDIT
   mkc_fp_tx_credit #(
@@ -120,6 +110,7 @@ module mkc_fp_req_lane
 
   assign pick_slice = mkc_slice_hash(pick_line_addr, NUM_SLICES);
 
+  // A formatted resend skips the write, since its slice has not changed.
   assign slice_write.valid = pick_valid;
   assign slice_write.tag   = IDX_W'(pick_index);
   assign slice_write_slice = pick_slice;
@@ -128,15 +119,17 @@ module mkc_fp_req_lane
     if (!rst_n) begin
       fab_valid_q <= 1'b0;
     end else begin
-      fab_valid_q <= pick_valid;
+      fab_valid_q <= fast_valid | pick_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (pick_valid) begin
+    if (fast_valid) begin
+      fab_req_q <= fast_req;
+    end else if (pick_valid) begin
       fab_req_q.opcode    <= pick_info.opcode;
       fab_req_q.relaxed   <= pick_info.relaxed;
-      fab_req_q.reserved  <= pick_resend;
+      fab_req_q.reserved  <= pick_waiting;
       fab_req_q.slice     <= pick_slice;
       fab_req_q.tag       <= TAG_W'(TAG_BASE) + TAG_W'(pick_index);
       fab_req_q.line_addr <= pick_line_addr;

@@ -846,9 +846,9 @@ module tb_fabric_port
   endtask
 
   // LANE ORDER
-  // The retry lists are kept here from the decoded retries and credit grants. A grant that pops
-  // a listed tag owes its resend in the same cycle, and a retry that meets an unmatched grant
-  // owes it from the next cycle.
+  // The retry lists are kept here from the decoded retries and from the credit grants at the
+  // port, which the port matches in their arrival cycle. A grant that pops a listed tag owes
+  // its resend from that cycle, and a retry that meets an unmatched grant from the next.
   function automatic int fabric_slice(int tag);
     return int'(slice_of((tag < NWR) ? wr_line[tag] : rd_line[tag-NWR]));
   endfunction
@@ -856,7 +856,9 @@ module tb_fabric_port
   function automatic void model_retry_lists();
     int grant_slice = -1;
     int retry_tag   = -1;
-    if (fp_all_rx_req.valid && fp_all_rx_req.kind == FAB_CREDIT_GRANT) grant_slice = int'(fp_all_rx_req.slice);
+    if (fab_rxreq_valid && fab_rxreq.kind == FAB_CREDIT_GRANT && int'(fab_rxreq.slice) < NUM_SLICES) begin
+      grant_slice = int'(fab_rxreq.slice);
+    end
     if (fp_all_rx_rsp.valid && fp_all_rx_rsp.kind == FAB_RETRY) begin
       retry_tag = fp_all_rx_rsp.is_read ? NWR + int'(fp_all_rx_rsp.tag) : int'(fp_all_rx_rsp.tag);
     end
@@ -1356,39 +1358,43 @@ module tb_fabric_port
     drain("abort after retry");
   endtask
 
-  // DIRECTED: GRANT AND RETRY OF ONE SLICE IN THE SAME CYCLE
+  // DIRECTED: GRANT AND RETRY OF ONE SLICE TOGETHER
+  // Grants are matched at the port and retries after decode, so the two meet in one cycle of
+  // the retry queue when the grant arrives a cycle after the retry. Both spacings are run.
   task automatic test_same_cycle();
-    int s = rnd(0, NUM_SLICES - 1);
-    int a = idle_write();
-    int b;
-    // empty list: the two meet and the request goes out at once
-    home_force_retry[a] = 1'b1;
-    allocate_write(a, line_in_slice(s));
-    wait_home_state(a, H_HELD, 50, "same cycle");
-    send_retry(a, 2);
-    send_credit_grant(s, 2);
-    wait_resends(a, 1, 20, "same cycle, empty list");
-    drain("same cycle");
+    for (int offset = 0; offset < 2; offset++) begin
+      int s = rnd(0, NUM_SLICES - 1);
+      int a = idle_write();
+      int b;
+      // empty list: the two meet and the request goes out at once
+      home_force_retry[a] = 1'b1;
+      allocate_write(a, line_in_slice(s));
+      wait_home_state(a, H_HELD, 50, "same cycle");
+      send_retry(a, 2);
+      send_credit_grant(s, 2 + offset);
+      wait_resends(a, 1, 20, "same cycle, empty list");
+      drain("same cycle");
 
-    // one tag already listed: the grant takes it and the new one waits
-    a = idle_write();
-    do b = idle_write(); while (b == a);
-    home_force_retry[a] = 1'b1;
-    home_force_retry[b] = 1'b1;
-    allocate_write(a, line_in_slice(s));
-    allocate_write(b, line_in_slice(s));
-    wait_home_state(a, H_HELD, 50, "same cycle");
-    wait_home_state(b, H_HELD, 50, "same cycle");
-    send_retry(a, 0);
-    wait_write_state(a, T_RETRY, 20, "same cycle");
-    send_retry(b, 2);
-    send_credit_grant(s, 2);
-    wait_resends(a, 1, 20, "same cycle, listed");
-    wait_cycles(20);
-    if (resends(b) != 0) fail("same cycle: second tag resent without a grant");
-    send_credit_grant(s, 0);
-    wait_resends(b, 1, 20, "same cycle, listed");
-    drain("same cycle");
+      // one tag already listed: the grant takes it and the new one waits
+      a = idle_write();
+      do b = idle_write(); while (b == a);
+      home_force_retry[a] = 1'b1;
+      home_force_retry[b] = 1'b1;
+      allocate_write(a, line_in_slice(s));
+      allocate_write(b, line_in_slice(s));
+      wait_home_state(a, H_HELD, 50, "same cycle");
+      wait_home_state(b, H_HELD, 50, "same cycle");
+      send_retry(a, 0);
+      wait_write_state(a, T_RETRY, 20, "same cycle");
+      send_retry(b, 2);
+      send_credit_grant(s, 2 + offset);
+      wait_resends(a, 1, 20, "same cycle, listed");
+      wait_cycles(20);
+      if (resends(b) != 0) fail("same cycle: second tag resent without a grant");
+      send_credit_grant(s, 0);
+      wait_resends(b, 1, 20, "same cycle, listed");
+      drain("same cycle");
+    end
   endtask
 
   // DIRECTED: EVERY KIND OF PROTOCOL ERROR, THEN THREE IN ONE CYCLE
@@ -1439,8 +1445,8 @@ module tb_fabric_port
   endtask
 
   // DIRECTED: A RESEND GOES AHEAD OF WAITING NEW REQUESTS
-  // New lines keep the lanes busy while a credit grant matches a refused write and a refused
-  // read, and each resend must go in the cycle its grant is decoded.
+  // New lines keep the lanes busy while credit grants match a refused write and a refused
+  // read. The lane check fails any new request sent while a resend is owed.
   task automatic test_resend_ahead();
     int s = rnd(0, NUM_SLICES - 1);
     int t = idle_write();
