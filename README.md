@@ -79,9 +79,9 @@ Figures from the runs named in the last column. Each figure names the make targe
 
 | figure | target | measured | measured by |
 |---|---|---|---|
-| strictly ordered full-line writes, one stream, 8 slices, completion 30 to 60 cycles | 0.9 lines per cycle | 0.909, tracker lifetime 70.5 cycles | `make test` (`top_wr_throughput_default`) |
-| the same with 10% of requests retried | 0.75 lines per cycle | 0.725, tracker lifetime 89.2 cycles (missed) | `make test` (`top_wr_throughput_retry_default`) |
-| reads, 16 random IDs, bursts of 1 to 8 lines, latency 60 to 100 | 0.9 lines per cycle | 0.946, slot lifetime 100.3 cycles | `make test` (`top_rd_throughput_default`) |
+| strictly ordered full-line writes, one stream, 8 slices, completion 30 to 60 cycles | 0.9 lines per cycle | 0.918, tracker lifetime 70.0 cycles | `make test` (`top_wr_throughput_default`) |
+| the same with 10% of requests retried | 0.75 lines per cycle | 0.763, tracker lifetime 84.5 cycles | `make test` (`top_wr_throughput_retry_default`) |
+| reads, 16 random IDs, bursts of 1 to 8 lines, latency 60 to 100 | 0.9 lines per cycle | 0.951, slot lifetime 100.5 cycles | `make test` (`top_rd_throughput_default`) |
 | strict reads and writes in one stream at once | 0.66 lines per cycle each way | writes 0.698, reads 0.595 (missed) | `make test` (`top_mixed_throughput_default`) |
 | commit rate of the ordering engine with every completion present | 1 line per cycle | 1.000 at 8, 32, 64 and 128 write trackers | `make test` (`order_engine_*`) |
 | failing completion to interrupt | 16 cycles | not measured yet | |
@@ -89,6 +89,27 @@ Figures from the runs named in the last column. Each figure names the make targe
 | message model (2 streams, 2 slices, 3 write tags, 1 read tag) | no error, no deadlock | 3,328,046 states, no error | `make model` |
 | commit pipeline cycle model (1 stream, 3 tags, 1 fence entry) | no error, no deadlock | 399,254 states, no error | `make model` |
 | ordering engine: age rows, abort vector, commit pick, fence bits, line CAM | proved | all pass by k-induction at depth 1 (4 write and 4 read trackers, 2 streams) | `make formal` |
+
+The write throughput tests also print where the cycles of a write tag go, as seen at the
+ports (`RESULT lifetime_*`). A line op starts at the later of its AW handshake and the last
+acknowledge on its tag, and ends when the tag starts its next line op. Averages in cycles from
+`top_wr_throughput_retry_default`, over the writes acknowledged between the 10th and 90th
+percentile:
+
+| segment | unretried writes | retried writes |
+|---|---|---|
+| start to request | 5.6 | 5.8 |
+| request to completion | 47.2 | 68.1 |
+| completion to acknowledge | 30.7 | 12.8 |
+| acknowledge to the next start on the tag | 0.0 | 0.0 |
+
+A retried write spends 4.9 cycles from request to retry, 14.9 from the retry to its credit
+grant, 1.0 from the grant to the resend and 47.2 from the resend to its completion. The
+unretried writes wait most of their 30.7 cycles between completion and acknowledge for older
+retried writes of the stream. The bridge's own pipeline takes 4 cycles from start to request
+(allocation, W data into the buffer and the request pick, as in `top_wr_throughput_default`)
+and 4 from completion to acknowledge. The rest of start to request is the write lane's wait
+behind resends.
 
 The first synthesis run gave -0.293 ns on a chain through five units; registering the timeout compare in the containment unit cut it, and the second run above is the best figure so far.
 
@@ -109,8 +130,6 @@ Failing tests:
 
 Missed targets (each is the requirements' figure, measured by `make test`):
 
-- `top_wr_throughput_retry_default`: 0.725 lines per cycle with 10% of requests retried,
-  against 0.75; a tracker lives 89.2 cycles where the budget allows about 83.
 - `top_mixed_throughput_default`: strict reads reach 0.595 lines per cycle against 0.66 while
   writes reach 0.698; a strict read burst waits about 259 cycles from AR to its first request.
 - `make synth`: worst setup slack -0.134 ns at the slow corner after two attempts. Every failing
