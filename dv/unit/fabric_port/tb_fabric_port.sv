@@ -268,6 +268,7 @@ module tb_fabric_port
   int retries_sent;
   int order_checks;
   int resends_checked;
+  int resends_at_once;   // sent in the cycle their grant arrived or their retry was decoded
   int drops;
   int errors_injected;
   int errors_seen;
@@ -893,6 +894,7 @@ module tb_fabric_port
       if (resend_due[tag] < 0 || resend_due[tag] > cycle) begin
         fail($sformatf("resend of tag %0d before a credit grant matched it", tag));
       end
+      if (resend_due[tag] == cycle) resends_at_once++;
       resend_due[tag] = -1;
       resends_checked++;
       return;
@@ -1529,6 +1531,7 @@ module tb_fabric_port
     retries_sent = 0;
     order_checks = 0;
     resends_checked = 0;
+    resends_at_once = 0;
     drops = 0;
     errors_injected = 0;
     errors_seen = 0;
@@ -1587,9 +1590,11 @@ module tb_fabric_port
 
     $display("RESULT retries %0d, protocol errors injected %0d reported %0d",
              retries_sent, errors_injected, errors_seen);
-    $display("RESULT lane order: %0d new requests and %0d resends checked, %0d requests dropped unsent",
-             order_checks, resends_checked, drops);
-    if (order_checks == 0 || resends_checked == 0 || drops == 0) fail("lane order checks did not run");
+    $display("RESULT lane order: %0d new requests and %0d resends checked (%0d sent in their matching cycle), %0d requests dropped unsent",
+             order_checks, resends_checked, resends_at_once, drops);
+    if (order_checks == 0 || resends_checked == 0 || resends_at_once == 0 || drops == 0) begin
+      fail("lane order checks did not run");
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
