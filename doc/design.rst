@@ -346,8 +346,9 @@ The acknowledge for ``oe_all_ack_q`` goes out in the same cycle or the next.
 a pick this cycle, counting a pick made last cycle as paid.
 
 On RX every message is registered and decoded in the next cycle, so RX never
-backs up. The retry lists also see credit grants at the port (below). After reset the port raises each RX credit wire for ``RX_CREDITS``
-cycles and then once per consumed message. A tag of ``NUM_WR_TRACKERS`` or more
+backs up. The retry lists also see credit grants at the port (below). After
+reset the port raises each RX credit wire for ``RX_CREDITS`` cycles and then
+once per consumed message. A tag of ``NUM_WR_TRACKERS`` or more
 is a read tag, and one past both ranges is a protocol error. One bit per tag is
 set when a request or resend goes and cleared by its grant, retry or first
 data flit. A grant or retry whose bit is clear is dropped and reported on
@@ -366,7 +367,9 @@ in their arrival cycle, ahead of the input register, and the head of every
 list is kept as a formatted request (one head is formatted per cycle). A grant
 at the port in cycle n whose head is formatted is at the port as a resend in
 cycle n+1. The input path is a slice decode and an 8-way select into the
-request register. A grant whose head is not yet formatted, for example the
+request register. The list update behind it also reads the next pointer of the
+popped head, a select across all tags. Neither these paths nor the one-stage
+request pick have been through synthesis yet. A grant whose head is not yet formatted, for example the
 second of two grants to one slice in consecutive cycles, leaves its resend to
 the next cycle. A retry that meets an unmatched grant is also resent in the
 next cycle, because its tracker takes the retry in the decode cycle. Resends
@@ -635,11 +638,6 @@ The deep logic gets a stage of its own in every case.
    * - Hazard CAM
      - Two 42-bit compares against up to 256 entries and against each other,
        then the tail match and predecessor encode, in one stage.
-   * - Request pick
-     - The queue head or a waiting resend, then the line address read across
-       the lane's tags and the slice hash, in one stage. A formatted resend
-       enters the request register from the credit grant input through a slice
-       decode and an 8-way select. Neither path has been through synthesis yet.
    * - R scheduler
      - Per-ID head and line-ready check over the read burst table, then a
        round-robin pick, with the buffer read in the next stage.
