@@ -315,9 +315,24 @@ Fabric port
 ===========
 
 TX requests use two lanes. Each cycle each lane sends a resend if one is
-ready, else a new request picked round robin from the request vector when the
-lane counter is above zero. The slice comes from ``mkc_slice_hash`` on the
-line address in the engine's arrays. Request outputs are registered.
+owed, else the new request whose line became ready first, when the lane
+counter is above zero. The pick, the read of the line address from the
+engine's arrays and the slice hash (``mkc_slice_hash``) share one stage, and
+the request leaves from the output register in the next cycle. A request bit
+that rises in cycle n is therefore at the port in cycle n+1 when the lane is
+free.
+
+Strict writes commit in order, so a line requested late holds back every
+younger write of its stream. We keep new requests in ready order with a queue
+of tags per lane (``mkc_fp_ready_queue``) that holds each tag at most once. A
+tag is fresh when its request bit is set and it has no entry. At most four
+lines can become ready in one cycle: a W line and the unblocks from a write
+retire, a drop retire and a read release. The two lowest and two highest fresh
+tags are found in parallel and enter together, and any fifth would wait a
+cycle. When the queue is empty the lowest fresh tag goes out at once without
+entering it. An entry whose request bit has dropped (its line was aborted
+before it was sent) is popped unsent. If that tag becomes ready again while
+the stale entry still waits, it keeps the older place.
 
 The data channel picks a granted tag round robin once it holds credits for
 all of its flits, counting flits already committed to, reads the buffer rows
@@ -331,8 +346,9 @@ The acknowledge for ``oe_all_ack_q`` goes out in the same cycle or the next.
 a pick this cycle, counting a pick made last cycle as paid.
 
 On RX every message is registered and decoded in the next cycle, so RX never
-backs up. After reset the port raises each RX credit wire for ``RX_CREDITS``
-cycles and then once per consumed message. A tag of ``NUM_WR_TRACKERS`` or more
+backs up. The retry lists also see credit grants at the port (below). After
+reset the port raises each RX credit wire for ``RX_CREDITS`` cycles and then
+once per consumed message. A tag of ``NUM_WR_TRACKERS`` or more
 is a read tag, and one past both ranges is a protocol error. One bit per tag is
 set when a request or resend goes and cleared by its grant, retry or first
 data flit. A grant or retry whose bit is clear is dropped and reported on
@@ -344,6 +360,21 @@ The retry lists are one linked list per slice through a next pointer per tag,
 with a head and tail per slice and a count of unmatched credit grants. A retry
 is filed under the slice of its own request (the hash), not the message field.
 A credit grant with a slice of ``NUM_SLICES`` or more is a protocol error.
+
+A retried write holds back every younger write of its stream until its
+resend completes, so the resend path is kept short. Credit grants are matched
+in their arrival cycle, ahead of the input register, and the head of every
+list is kept as a formatted request (one head is formatted per cycle). A grant
+at the port in cycle n whose head is formatted is at the port as a resend in
+cycle n+1. The input path is a slice decode and an 8-way select into the
+request register. The list update behind it also reads the next pointer of the
+popped head, a select across all tags. Neither these paths nor the one-stage
+request pick have been through synthesis yet. A grant whose head is not yet formatted, for example the
+second of two grants to one slice in consecutive cycles, leaves its resend to
+the next cycle. A retry that meets an unmatched grant is also resent in the
+next cycle, because its tracker takes the retry in the decode cycle. Resends
+that wait are kept as one bit per tag. A matched resend keeps new requests off
+its lane in its matching cycle.
 
 Containment
 ===========
