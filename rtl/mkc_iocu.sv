@@ -141,6 +141,7 @@ module mkc_iocu
   logic [NWR-1:0]     wt_fp_req_vec;
   mkc_req_info_t      wt_fp_req_info [NWR];
   logic [NWR-1:0]     wt_fp_data_vec;
+  mkc_idx_event_t     wt_cu_ready;
   mkc_fail_t          wt_cu_fail [FAIL_PORTS];
   mkc_err_event_t     wt_cu_err [WT_ERR_PORTS];
   logic [NWR-1:0]     wt_cu_wait_vec;
@@ -154,6 +155,8 @@ module mkc_iocu
   mkc_idx_event_t     rt_oe_release;
   logic [NRD-1:0]     rt_fp_req_vec;
   mkc_req_info_t      rt_fp_req_info [NRD];
+  mkc_idx_event_t     rt_cu_ready;
+  mkc_idx_event_t     rt_cu_row_check;
   mkc_err_event_t     rt_cu_err [RT_ERR_PORTS];
   logic [NRD-1:0]     rt_cu_wait_vec;
   logic [NUM_STREAMS-1:0] rt_cu_stream_busy;
@@ -317,6 +320,8 @@ module mkc_iocu
     .fp_all_rx_req          (fp_all_rx_req),
     .fp_all_rx_rsp          (fp_all_rx_rsp),
     .cu_wt_timeout          (cu_wt_timeout),
+    .cu_all_abort           (cu_all_abort),
+    .wt_cu_ready            (wt_cu_ready),
     .wt_cu_fail             (wt_cu_fail),
     .wt_cu_err              (wt_cu_err),
     .wt_cu_wait_vec         (wt_cu_wait_vec),
@@ -354,6 +359,8 @@ module mkc_iocu
     .fp_rt_rx_data          (fp_rt_rx_data),
     .fp_rt_rx_poison        (fp_rt_rx_poison),
     .cu_rt_timeout          (cu_rt_timeout),
+    .rt_cu_ready            (rt_cu_ready),
+    .rt_cu_row_check        (rt_cu_row_check),
     .rt_cu_err              (rt_cu_err),
     .rt_cu_wait_vec         (rt_cu_wait_vec),
     .rt_cu_stream_busy      (rt_cu_stream_busy)
@@ -442,6 +449,9 @@ module mkc_iocu
     .wt_cu_stream_busy   (wt_cu_stream_busy),
     .rt_cu_stream_busy   (rt_cu_stream_busy),
     .oe_cu_stream_busy   (oe_cu_stream_busy),
+    .wt_cu_ready         (wt_cu_ready),
+    .rt_cu_ready         (rt_cu_ready),
+    .rt_cu_row_check     (rt_cu_row_check),
     .fp_all_wr_req_sent  (fp_all_wr_req_sent),
     .fp_all_rd_req_sent  (fp_all_rd_req_sent),
     .wt_cu_wait_vec      (wt_cu_wait_vec),

@@ -173,6 +173,11 @@ module mkc_rd_tracker_checker
   endproperty
   assert property (p_no_blocked_request) else $error("request from a blocked read");
 
+  property p_no_timed_out_request;
+    @(posedge clk) disable iff (!rst_n) (rt_fp_req_vec & tag_timed_out) == '0;
+  endproperty
+  assert property (p_no_timed_out_request) else $error("request from a timed-out read");
+
   property p_request_live;
     @(posedge clk) disable iff (!rst_n) (rt_fp_req_vec & ~tag_live) == '0;
   endproperty

@@ -46,6 +46,7 @@ module mkc_wr_tracker_checker
   tag_vec_t tag_sent_q;
   tag_vec_t cmp_ok_q;
   tag_vec_t abort_ack_q;
+  tag_vec_t tag_unsent_timeout_q;   // timed out before its request, answered then
   record_t  tag_record_q [MAX_TRACKERS];
 
   tag_vec_t req_vec;
@@ -75,6 +76,8 @@ module mkc_wr_tracker_checker
   int unsigned         rec_tagged_q [RECORDS];
   int unsigned         rec_acked_q [RECORDS];
   int unsigned         rec_dropped_q [RECORDS];
+  int unsigned         rec_answered_q [RECORDS];
+  int unsigned         rec_decided_q [RECORDS];
   record_t             serial_q;
   record_t             burst_record_q [MAX_TRACKERS];
   logic [MAX_TRACKERS-1:0] burst_used_q;
@@ -89,6 +92,9 @@ module mkc_wr_tracker_checker
   record_t wlast_record;
   record_t ack_record;
   record_t drop_record;
+  record_t timeout_record;
+  logic    unsent_timeout;
+  logic    drop_decides;
   logic    b_handshake;
   logic    b_holding_q;
   logic    b_new;
@@ -113,6 +119,13 @@ module mkc_wr_tracker_checker
   assign wlast_record = wlast_same ? serial_q : burst_record_q[fe_wt_wline.burst];
   assign ack_record   = tag_record_q[oe_all_ack_q.tag];
   assign drop_record  = tag_record_q[wt_oe_drop_retire.tag];
+  assign timeout_record = tag_record_q[cu_wt_timeout.tag];
+
+  // A timeout before the first send is taken unless the send goes in the same cycle.
+  assign unsent_timeout = cu_wt_timeout.valid & ~tag_sent_q[cu_wt_timeout.tag] &
+                          ~(fp_all_wr_req_sent.valid && !fp_all_wr_req_sent.resend &&
+                            fp_all_wr_req_sent.tag == cu_wt_timeout.tag);
+  assign drop_decides   = wt_oe_drop_retire.valid & ~tag_unsent_timeout_q[wt_oe_drop_retire.tag];
   assign b_handshake  = axi_bvalid & axi_bready;
   assign b_new        = axi_bvalid & ~b_holding_q;
 
@@ -130,10 +143,11 @@ module mkc_wr_tracker_checker
   end
 
   assign b_complete = rec_wlast_q[b_record] & rec_split_q[b_record];
-  assign b_retired  = (rec_tagged_q[b_record] == rec_acked_q[b_record] + rec_dropped_q[b_record]);
+  assign b_retired  = (rec_tagged_q[b_record] == rec_decided_q[b_record]);
   assign b_resp_ok  = axi_bresp == ((rec_err_q[b_record] |
                                      (rec_late_q[b_record] &
-                                      (rec_abort_acked_q[b_record] | (rec_dropped_q[b_record] != 0)))) ?
+                                      (rec_abort_acked_q[b_record] | (rec_dropped_q[b_record] != 0) |
+                                       (rec_answered_q[b_record] != 0)))) ?
                                     AXI_RESP_SLVERR : AXI_RESP_OKAY);
 
   assign old_record   = burst_record_q[fe_all_wburst_alloc.burst];
@@ -149,6 +163,7 @@ module mkc_wr_tracker_checker
       tag_wline_q   <= '0;
       tag_aborted_q <= '0;
       tag_sent_q    <= '0;
+      tag_unsent_timeout_q <= '0;
       cmp_ok_q      <= '0;
       abort_ack_q   <= '0;
       rec_live_q    <= '0;
@@ -179,6 +194,8 @@ module mkc_wr_tracker_checker
         rec_tagged_q[serial_q]      <= (op_same & fe_all_wr_alloc.valid & fe_all_wr_alloc.has_tag) ? 1 : 0;
         rec_acked_q[serial_q]       <= 0;
         rec_dropped_q[serial_q]     <= 0;
+        rec_answered_q[serial_q]    <= 0;
+        rec_decided_q[serial_q]     <= 0;
         rec_abort_acked_q[serial_q] <= 1'b0;
         id_alloc_seq_q[fe_all_wburst_alloc.id] <= id_alloc_seq_q[fe_all_wburst_alloc.id] + 1;
         burst_record_q[fe_all_wburst_alloc.burst] <= serial_q;
@@ -217,6 +234,25 @@ module mkc_wr_tracker_checker
         rec_dropped_q[drop_record] <= rec_dropped_q[drop_record] + 1;
       end
 
+      if (unsent_timeout) begin
+        rec_answered_q[timeout_record] <= rec_answered_q[timeout_record] + 1;
+      end
+
+      // lines whose outcome is known, for the late B; up to three in a cycle, maybe of one record
+      if (oe_all_ack_q.valid) begin
+        rec_decided_q[ack_record] <= rec_decided_q[ack_record] + 1
+                                     + ((drop_decides && drop_record == ack_record) ? 1 : 0)
+                                     + ((unsent_timeout && timeout_record == ack_record) ? 1 : 0);
+      end
+      if (drop_decides && !(oe_all_ack_q.valid && drop_record == ack_record)) begin
+        rec_decided_q[drop_record] <= rec_decided_q[drop_record] + 1
+                                      + ((unsent_timeout && timeout_record == drop_record) ? 1 : 0);
+      end
+      if (unsent_timeout && !(oe_all_ack_q.valid && timeout_record == ack_record)
+          && !(drop_decides && timeout_record == drop_record)) begin
+        rec_decided_q[timeout_record] <= rec_decided_q[timeout_record] + 1;
+      end
+
       if (b_handshake && b_found) begin
         rec_live_q[b_record] <= 1'b0;
         id_b_seq_q[axi_bid]  <= id_b_seq_q[axi_bid] + 1;
@@ -228,11 +264,15 @@ module mkc_wr_tracker_checker
             (wt_oe_drop_retire.valid && wt_oe_drop_retire.tag == mkc_idx_t'(i))) begin
           tag_live_q[i] <= 1'b0;
         end
+        if (unsent_timeout && cu_wt_timeout.tag == mkc_idx_t'(i)) begin
+          tag_unsent_timeout_q[i] <= 1'b1;
+        end
         if (fe_all_wr_alloc.valid && fe_all_wr_alloc.has_tag && fe_all_wr_alloc.tag == mkc_idx_t'(i)) begin
-          tag_live_q[i]    <= 1'b1;
-          tag_wline_q[i]   <= 1'b0;
-          tag_aborted_q[i] <= 1'b0;
-          tag_sent_q[i]    <= 1'b0;
+          tag_live_q[i]           <= 1'b1;
+          tag_wline_q[i]          <= 1'b0;
+          tag_aborted_q[i]        <= 1'b0;
+          tag_sent_q[i]           <= 1'b0;
+          tag_unsent_timeout_q[i] <= 1'b0;
         end
         if (fe_wt_wline.valid && fe_wt_wline.has_tag && fe_wt_wline.tag == mkc_idx_t'(i)) begin
           tag_wline_q[i] <= 1'b1;
@@ -295,11 +335,12 @@ module mkc_wr_tracker_checker
     else $error("tag %0d retired twice in one cycle", oe_all_ack_q.tag);
 
   a_drop_allowed: assert property (@(posedge clk) disable iff (!rst_n)
-    wt_oe_drop_retire.valid |-> tag_aborted_q[wt_oe_drop_retire.tag] &&
+    wt_oe_drop_retire.valid |-> (tag_aborted_q[wt_oe_drop_retire.tag] ||
+                                 tag_unsent_timeout_q[wt_oe_drop_retire.tag]) &&
                                 tag_wline_q[wt_oe_drop_retire.tag] &&
                                 !tag_sent_q[wt_oe_drop_retire.tag] &&
                                 !blocked_vec[wt_oe_drop_retire.tag])
-    else $error("tag %0d drop retired while sent, blocked, not aborted or W not in",
+    else $error("tag %0d drop retired while sent, blocked, neither aborted nor timed out, or W not in",
                 wt_oe_drop_retire.tag);
 
   a_ack_held: assert property (@(posedge clk) disable iff (!rst_n)
@@ -313,8 +354,8 @@ module mkc_wr_tracker_checker
     else $error("write requests before its W line is in");
 
   a_req_blocked: assert property (@(posedge clk) disable iff (!rst_n)
-    (req_vec & (blocked_vec | tag_aborted_q)) == '0)
-    else $error("write requests while blocked or aborted");
+    (req_vec & (blocked_vec | tag_aborted_q | tag_unsent_timeout_q)) == '0)
+    else $error("write requests while blocked, aborted or timed out");
 
   a_req_once: assert property (@(posedge clk) disable iff (!rst_n) (req_vec & tag_sent_q) == '0)
     else $error("write requests again after it was sent");
@@ -335,8 +376,16 @@ module mkc_wr_tracker_checker
     else $error("tag holds both an OK completion and an abort acknowledge");
 
   a_data_sent_only: assert property (@(posedge clk) disable iff (!rst_n)
-    ((data_vec | wait_vec | cmp_ok_vec | abort_ack_vec) & ~(tag_sent_q & tag_live_q)) == '0)
-    else $error("data, wait or completion state on a tag never sent");
+    ((data_vec | cmp_ok_vec | abort_ack_vec) & ~(tag_sent_q & tag_live_q)) == '0)
+    else $error("data or completion state on a tag never sent");
+
+  a_wait_ready: assert property (@(posedge clk) disable iff (!rst_n)
+    (wait_vec & ~(tag_wline_q & tag_live_q)) == '0)
+    else $error("timeout watch on a tag without its W line");
+
+  a_wait_unanswered: assert property (@(posedge clk) disable iff (!rst_n)
+    (wait_vec & tag_unsent_timeout_q) == '0)
+    else $error("timeout watch on a tag that already timed out");
 
   a_timeout_waiting: assert property (@(posedge clk) disable iff (!rst_n)
     cu_wt_timeout.valid |-> wait_vec[cu_wt_timeout.tag])

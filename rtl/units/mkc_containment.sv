@@ -26,6 +26,9 @@ module mkc_containment
   input  logic [NUM_STREAMS-1:0]     oe_cu_stream_busy,
 
   // TIMEOUT WHEEL
+  input  mkc_idx_event_t             wt_cu_ready,
+  input  mkc_idx_event_t             rt_cu_ready,
+  input  mkc_idx_event_t             rt_cu_row_check,
   input  mkc_tag_event_t             fp_all_wr_req_sent,
   input  mkc_tag_event_t             fp_all_rd_req_sent,
   input  logic [NUM_WR_TRACKERS-1:0] wt_cu_wait_vec,
@@ -65,6 +68,14 @@ module mkc_containment
   localparam int unsigned STREAM_IDX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
 
   typedef logic [DEADLINE_W-1:0] deadline_t;
+
+  // Event ports in order, and the kind of tracker each one names.
+  localparam int unsigned FE_BASE       = FAIL_PORTS;
+  localparam int unsigned WT_BASE       = FE_BASE + FE_ERR_PORTS;
+  localparam int unsigned RT_BASE       = WT_BASE + WT_ERR_PORTS;
+  localparam int unsigned FP_BASE       = RT_BASE + RT_ERR_PORTS;
+  localparam int unsigned FE_RANGE_PORT = FE_BASE + 2;
+  localparam int unsigned RT_ECC_PORT   = RT_BASE + 1;
 
   // EVENT COLLECTION
   // Failures are logged like any other error, so every source becomes one event port.
@@ -231,6 +242,7 @@ module mkc_containment
     .clk        (clk),
     .rst_n      (rst_n),
     .now_i      (now_q),
+    .ready_i    (wt_cu_ready),
     .req_sent_i (fp_all_wr_req_sent),
     .wait_vec_i (wt_cu_wait_vec),
     .stream_i   (oe_all_wr_stream),
@@ -246,6 +258,7 @@ module mkc_containment
     .clk        (clk),
     .rst_n      (rst_n),
     .now_i      (now_q),
+    .ready_i    (rt_cu_ready),
     .req_sent_i (fp_all_rd_req_sent),
     .wait_vec_i (rt_cu_wait_vec),
     .stream_i   (oe_all_rd_stream),
@@ -328,13 +341,62 @@ module mkc_containment
     assign cu_rg_err_count[s] = count_q;
   end
 
+  // LINE CAPTURE
+  // The line address is taken from the engine's arrays one cycle after the event, while
+  // the tracker still holds the line op, and travels with the record. A write line
+  // allocated in the event cycle is in the array by then. The read buffer error comes
+  // too late for that, since its tag may be reused right after the last beat, so its
+  // line is taken from the row announcement and delayed to match.
+  mkc_line_addr_t event_line [NUM_SOURCES];
+  mkc_line_addr_t row_line_s2;
+  mkc_line_addr_t row_line_s3;
+  mkc_line_addr_t row_line_s4;
+
+  always_ff @(posedge clk) begin
+    if (rt_cu_row_check.valid) begin
+      row_line_s2 <= oe_all_rd_line_addr[rt_cu_row_check.tag[RD_PTR_W-1:0]];
+    end
+    row_line_s3 <= row_line_s2;
+    row_line_s4 <= row_line_s3;
+  end
+
+  for (genvar p = 0; p < NUM_SOURCES; p++) begin : g_event_line
+    mkc_line_addr_t write_line;
+    mkc_line_addr_t read_line;
+
+    if (p < FE_BASE || (p >= FE_BASE && p < WT_BASE && p != FE_RANGE_PORT)
+        || (p >= WT_BASE && p < RT_BASE)) begin : g_write
+      assign write_line = oe_all_wr_line_addr[event_q[p].tag[WR_PTR_W-1:0]];
+      assign read_line  = '0;
+    end else if (p >= RT_BASE && p < FP_BASE) begin : g_read
+      assign write_line = '0;
+      assign read_line  = (p == RT_ECC_PORT) ? row_line_s4
+                                             : oe_all_rd_line_addr[event_q[p].tag[RD_PTR_W-1:0]];
+    end else if (p >= FP_BASE) begin : g_both
+      assign write_line = oe_all_wr_line_addr[event_q[p].tag[WR_PTR_W-1:0]];
+      assign read_line  = oe_all_rd_line_addr[event_q[p].tag[RD_PTR_W-1:0]];
+    end else begin : g_none
+      assign write_line = '0;
+      assign read_line  = '0;
+    end
+
+    always_comb begin
+      event_line[p] = '0;
+      if (event_q[p].tag_valid) begin
+        event_line[p] = event_q[p].is_read ? read_line : write_line;
+      end
+    end
+  end
+
   // ERROR LOG HOLDING REGISTERS
   // Each source keeps one record waiting for the log; a second record from the same
   // source while the first still waits is lost and counted as an overflow.
   mkc_err_event_t         hold_q [NUM_SOURCES];
+  mkc_line_addr_t         hold_line_q [NUM_SOURCES];
   logic [NUM_SOURCES-1:0] hold_valid;
   logic [NUM_SOURCES-1:0] hold_take;
   logic [NUM_SOURCES-1:0] hold_lost;
+  logic [NUM_SOURCES-1:0] hold_load;
   logic                   log_push;
   logic                   log_push_ready;
   logic [SOURCE_W-1:0]    log_source;
@@ -364,6 +426,7 @@ module mkc_containment
     for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
       hold_lost[p] = event_q[p].valid & is_logged(event_q[p].kind) & hold_q[p].valid
                      & ~(hold_take[p] & log_push_ready);
+      hold_load[p] = event_q[p].valid & is_logged(event_q[p].kind) & ~hold_lost[p];
     end
   end
 
@@ -374,7 +437,7 @@ module mkc_containment
       end
     end else begin
       for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
-        if (event_q[p].valid && is_logged(event_q[p].kind) && !hold_lost[p]) begin
+        if (hold_load[p]) begin
           hold_q[p] <= event_q[p];
         end else if (hold_take[p] && log_push_ready) begin
           hold_q[p].valid <= 1'b0;
@@ -383,29 +446,29 @@ module mkc_containment
     end
   end
 
+  always_ff @(posedge clk) begin
+    for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+      if (hold_load[p]) begin
+        hold_line_q[p] <= event_line[p];
+      end
+    end
+  end
+
   // LOG RECORD
   mkc_err_record_t log_record;
-  mkc_line_addr_t  log_line_addr;
   mkc_idx_t        log_tag;
   logic            log_is_read;
 
   assign log_tag     = hold_q[log_source].tag;
   assign log_is_read = hold_q[log_source].is_read;
 
-  always_comb begin
-    log_line_addr = '0;
-    if (hold_q[log_source].tag_valid) begin
-      log_line_addr = log_is_read ? oe_all_rd_line_addr[log_tag[RD_PTR_W-1:0]]
-                                  : oe_all_wr_line_addr[log_tag[WR_PTR_W-1:0]];
-    end
-  end
-
   assign log_record.kind      = hold_q[log_source].kind;
   assign log_record.stream    = hold_q[log_source].stream;
   assign log_record.tag_valid = hold_q[log_source].tag_valid;
-  assign log_record.tag       = log_is_read ? mkc_tag_t'(NUM_WR_TRACKERS) + mkc_tag_t'(log_tag)
+  assign log_record.tag       = ~hold_q[log_source].tag_valid ? '0
+                              : log_is_read ? mkc_tag_t'(NUM_WR_TRACKERS) + mkc_tag_t'(log_tag)
                                             : mkc_tag_t'(log_tag);
-  assign log_record.line_addr = log_line_addr;
+  assign log_record.line_addr = hold_line_q[log_source];
 
   // LOG FIFO
   logic [LOG_LEVEL_W-1:0] log_level;

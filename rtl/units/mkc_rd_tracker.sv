@@ -42,6 +42,8 @@ module mkc_rd_tracker
 
   // CONTAINMENT
   input  mkc_idx_event_t             cu_rt_timeout,
+  output mkc_idx_event_t             rt_cu_ready,
+  output mkc_idx_event_t             rt_cu_row_check,
   output mkc_err_event_t             rt_cu_err [RT_ERR_PORTS],
   output logic [NUM_RD_TRACKERS-1:0] rt_cu_wait_vec,
   output logic [NUM_STREAMS-1:0]     rt_cu_stream_busy
@@ -185,6 +187,7 @@ module mkc_rd_tracker
     .rb_rp_data_s2      (rb_rp_data_s2),
     .rb_rp_single_s2    (rb_rp_single_s2),
     .rb_rp_double_s2    (rb_rp_double_s2),
+    .rp_cu_row_check    (rt_cu_row_check),
     .rp_cu_ecc_err      (rt_cu_err[1])
   );
 
@@ -206,5 +209,10 @@ module mkc_rd_tracker
   );
 
   assign rt_cu_stream_busy = tt_stream_busy | bt_stream_busy;
+
+  // TIMEOUT ARMING
+  // A read line is ready to issue from its split, since its fence has already cleared.
+  assign rt_cu_ready.valid = fe_all_rd_alloc.valid & fe_all_rd_alloc.has_tag;
+  assign rt_cu_ready.tag   = fe_all_rd_alloc.tag;
 
 endmodule

@@ -50,6 +50,7 @@ module mkc_rt_return
   input  logic [POISON_W-1:0]        rb_rp_single_s2,
   input  logic [POISON_W-1:0]        rb_rp_double_s2,
 
+  output mkc_idx_event_t             rp_cu_row_check,  // row read under check, two cycles ahead
   output mkc_err_event_t             rp_cu_ecc_err
 );
 
@@ -270,7 +271,12 @@ module mkc_rt_return
   assign rp_bt_burst_retire.tag   = r_out.burst;
 
   // BUFFER ERROR LOG
-  // Logged once per row of a line, although narrow beats read the row again.
+  // Logged once per row of a line, although narrow beats read the row again. The row is
+  // announced from s1, while its tag still holds the line, so containment can take the
+  // line address before a last-beat tag is reused.
+  assign rp_cu_row_check.valid = valid_s1 & beat_s1.row_start & beat_s1.has_data;
+  assign rp_cu_row_check.tag   = beat_s1.tag;
+
   mkc_err_event_t ecc_err_d;
 
   always_comb begin

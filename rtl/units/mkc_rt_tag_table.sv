@@ -82,6 +82,7 @@ module mkc_rt_tag_table
   logic [NRD-1:0]       read_done_vec;
   logic [NRD-1:0]       log_vec;
   logic [NRD-1:0]       idle_vec;
+  logic [NRD-1:0]       unsent_drop_vec;
 
   // FREE TAG OFFER
   always_comb begin
@@ -169,10 +170,38 @@ module mkc_rt_tag_table
                                       : ROW_ADDR_W'(fp_rt_rx_dat.tag);
 
   // TIMEOUT
-  // A flit for the same tag in the same cycle wins over the timeout.
+  // A flit for the same tag in the same cycle wins over the timeout, and so does a first
+  // send.
   assign timeout_accept = cu_rt_timeout.valid & tag_in_range(cu_rt_timeout.tag)
                         & rt_cu_wait_vec[timeout_sel]
-                        & ~(flit_expected & (fp_rt_rx_dat.tag == cu_rt_timeout.tag));
+                        & ~(flit_expected & (fp_rt_rx_dat.tag == cu_rt_timeout.tag))
+                        & ~(fp_all_rd_req_sent.valid & ~fp_all_rd_req_sent.resend
+                            & (fp_all_rd_req_sent.tag == cu_rt_timeout.tag));
+
+  // UNSENT DROP
+  // A line that timed out before its request never sends it. It leaves the hazard chain
+  // once its predecessor has left, through the release port when no last flit needs it.
+  logic                 unsent_drop_found;
+  logic [NRD-1:0]       unsent_drop_onehot;
+  logic [TAG_SEL_W-1:0] unsent_drop_index;
+  logic                 unsent_drop_take;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NRD; t++) begin
+      unsent_drop_vec[t] = (state_q[t] == LINE_QUEUED) & timed_out_q[t] & ~oe_rt_blocked[t];
+    end
+  end
+
+  mkc_find_first #(
+    .N (NRD)
+  ) u_unsent_drop (
+    .req_i    (unsent_drop_vec),
+    .valid_o  (unsent_drop_found),
+    .onehot_o (unsent_drop_onehot),
+    .index_o  (unsent_drop_index)
+  );
+
+  assign unsent_drop_take = unsent_drop_found & ~flit_complete;
 
   // LINE STATE
   always_comb begin
@@ -183,7 +212,11 @@ module mkc_rt_tag_table
           if (alloc_vec[t]) state_d[t] = LINE_QUEUED;
         end
         LINE_QUEUED: begin
-          if (sent_vec[t]) state_d[t] = LINE_SENT;
+          if (sent_vec[t]) begin
+            state_d[t] = LINE_SENT;
+          end else if (unsent_drop_take & unsent_drop_onehot[t]) begin
+            state_d[t] = LINE_DONE;
+          end
         end
         LINE_SENT: begin
           if (retry_vec[t]) begin
@@ -257,11 +290,12 @@ module mkc_rt_tag_table
   // REQUESTS AND STATUS
   always_comb begin
     for (int unsigned t = 0; t < NRD; t++) begin
-      rt_fp_req_vec[t]          = (state_q[t] == LINE_QUEUED) & ~oe_rt_blocked[t];
+      rt_fp_req_vec[t]          = (state_q[t] == LINE_QUEUED) & ~timed_out_q[t] & ~oe_rt_blocked[t];
       rt_fp_req_info[t].opcode  = nosnoop_q[t] ? FAB_RD_NOSNOOP : FAB_RD_SNAPSHOT;
       rt_fp_req_info[t].relaxed = relaxed_q[t];
-      rt_cu_wait_vec[t] = ((state_q[t] == LINE_SENT) | (state_q[t] == LINE_RETRY)
-                        | (state_q[t] == LINE_DATA)) & ~timed_out_q[t];
+      rt_cu_wait_vec[t] = ((state_q[t] == LINE_QUEUED) | (state_q[t] == LINE_SENT)
+                        | (state_q[t] == LINE_RETRY) | (state_q[t] == LINE_DATA))
+                        & ~timed_out_q[t];
       tt_bt_ready[t] = (state_q[t] == LINE_DONE) | timed_out_q[t];
     end
   end
@@ -292,8 +326,8 @@ module mkc_rt_tag_table
   mkc_err_event_t data_err_d;
   mkc_err_event_t timeout_err_d;
 
-  assign release_d.valid = flit_complete;
-  assign release_d.tag   = fp_rt_rx_dat.tag;
+  assign release_d.valid = flit_complete | unsent_drop_take;
+  assign release_d.tag   = flit_complete ? fp_rt_rx_dat.tag : mkc_idx_t'(unsent_drop_index);
 
   always_comb begin
     data_err_d.valid     = fp_rt_rx_dat.valid & (~flit_expected | flit_bad);

@@ -45,6 +45,8 @@ module mkc_wr_tracker
 
   // CONTAINMENT
   input  mkc_idx_event_t             cu_wt_timeout,
+  input  mkc_abort_t                 cu_all_abort,
+  output mkc_idx_event_t             wt_cu_ready,
   output mkc_fail_t                  wt_cu_fail [FAIL_PORTS],
   output mkc_err_event_t             wt_cu_err [WT_ERR_PORTS],
   output logic [NUM_WR_TRACKERS-1:0] wt_cu_wait_vec,
@@ -63,6 +65,7 @@ module mkc_wr_tracker
   logic [NUM_WR_TRACKERS-1:0] completion_hit;
   logic [NUM_WR_TRACKERS-1:0] timeout_hit;
   logic [NUM_WR_TRACKERS-1:0] ack_hit;
+  logic [NUM_WR_TRACKERS-1:0] broadcast_hit;
   logic [NUM_WR_TRACKERS-1:0] drop_hit;
   logic                       grant_event;
   logic                       retry_event;
@@ -76,6 +79,8 @@ module mkc_wr_tracker
   logic [NUM_WR_TRACKERS-1:0] completion_unexpected;
   logic [NUM_WR_TRACKERS-1:0] ded_taken;
   logic [NUM_WR_TRACKERS-1:0] timeout_taken;
+  logic [NUM_WR_TRACKERS-1:0] timeout_unsent;
+  logic [NUM_WR_TRACKERS-1:0] line_timed_out;
   mkc_stream_t                line_stream [NUM_WR_TRACKERS];
   mkc_idx_t                   line_burst [NUM_WR_TRACKERS];
 
@@ -84,9 +89,11 @@ module mkc_wr_tracker
   logic [NUM_WR_TRACKERS-1:0] drop_pick;
   logic [INDEX_W-1:0]         drop_index;
   mkc_idx_t                   drop_burst_d;
+  logic                       drop_answered_d;
   logic                       drop_valid_q;
   mkc_idx_t                   drop_tag_q;
   mkc_idx_t                   drop_burst_q;
+  logic                       drop_answered_q;
 
   // SELECTED ATTRIBUTES
   mkc_idx_t                   ack_burst;
@@ -94,6 +101,7 @@ module mkc_wr_tracker
   mkc_stream_t                unexpected_stream;
   mkc_stream_t                data_stream;
   mkc_stream_t                timeout_stream;
+  mkc_idx_t                   timeout_burst;
   logic                       tag_free_found;
   logic [INDEX_W-1:0]         tag_free_index;
   logic [NUM_WR_TRACKERS-1:0] unused_tag_onehot;
@@ -121,6 +129,7 @@ module mkc_wr_tracker
     assign completion_hit[i] = completion_event & (fp_all_rx_rsp.tag == INDEX);
     assign timeout_hit[i]    = cu_wt_timeout.valid & (cu_wt_timeout.tag == INDEX);
     assign ack_hit[i]        = oe_all_ack_q.valid & (oe_all_ack_q.tag == INDEX);
+    assign broadcast_hit[i]  = cu_all_abort.valid & (cu_all_abort.tag == INDEX);
     assign drop_hit[i]       = drop_valid_q & (drop_tag_q == INDEX);
   end
 
@@ -146,6 +155,7 @@ module mkc_wr_tracker
       .completion_ok         (completion_ok),
       .timeout_hit           (timeout_hit[i]),
       .abort_hit             (oe_wt_abort_vec[i]),
+      .broadcast_hit         (broadcast_hit[i]),
       .drop_pick             (drop_pick[i]),
       .retire_hit            (ack_hit[i] | drop_hit[i]),
       .blocked               (oe_wt_blocked[i]),
@@ -162,7 +172,9 @@ module mkc_wr_tracker
       .completion_taken      (completion_taken[i]),
       .completion_unexpected (completion_unexpected[i]),
       .ded_taken             (ded_taken[i]),
-      .timeout_taken         (timeout_taken[i])
+      .timeout_taken         (timeout_taken[i]),
+      .timeout_unsent        (timeout_unsent[i]),
+      .timed_out             (line_timed_out[i])
     );
   end
 
@@ -191,10 +203,12 @@ module mkc_wr_tracker
   );
 
   always_comb begin
-    drop_burst_d = '0;
+    drop_burst_d    = '0;
+    drop_answered_d = 1'b0;
     for (int unsigned i = 0; i < NUM_WR_TRACKERS; i++) begin
       if (drop_pick[i]) begin
-        drop_burst_d |= line_burst[i];
+        drop_burst_d    |= line_burst[i];
+        drop_answered_d |= line_timed_out[i];
       end
     end
   end
@@ -209,13 +223,19 @@ module mkc_wr_tracker
 
   always_ff @(posedge clk) begin
     if (drop_found) begin
-      drop_tag_q   <= mkc_idx_t'(drop_index);
-      drop_burst_q <= drop_burst_d;
+      drop_tag_q      <= mkc_idx_t'(drop_index);
+      drop_burst_q    <= drop_burst_d;
+      drop_answered_q <= drop_answered_d;
     end
   end
 
   assign wt_oe_drop_retire.valid = drop_valid_q;
   assign wt_oe_drop_retire.tag   = drop_tag_q;
+
+  // TIMEOUT ARMING
+  // A line is ready to issue once its W data is in the buffer.
+  assign wt_cu_ready.valid = fe_wt_wline.valid & fe_wt_wline.has_tag;
+  assign wt_cu_ready.tag   = fe_wt_wline.tag;
 
   // ATTRIBUTE SELECT
   always_comb begin
@@ -224,6 +244,7 @@ module mkc_wr_tracker
     unexpected_stream = '0;
     data_stream       = '0;
     timeout_stream    = '0;
+    timeout_burst     = '0;
     for (int unsigned i = 0; i < NUM_WR_TRACKERS; i++) begin
       if (ack_hit[i]) begin
         ack_burst |= line_burst[i];
@@ -239,6 +260,7 @@ module mkc_wr_tracker
       end
       if (timeout_hit[i]) begin
         timeout_stream |= line_stream[i];
+        timeout_burst  |= line_burst[i];
       end
     end
   end
@@ -273,32 +295,35 @@ module mkc_wr_tracker
     .NUM_BURSTS  (NUM_WR_TRACKERS),
     .NUM_STREAMS (NUM_STREAMS)
   ) u_burst_table (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .axi_bvalid   (axi_bvalid),
-    .axi_bready   (axi_bready),
-    .axi_bid      (axi_bid),
-    .axi_bresp    (axi_bresp),
-    .rg_wt_b_late (rg_wt_b_late),
-    .free_valid   (wt_fe_burst_free_valid),
-    .free_idx     (wt_fe_burst_free_idx),
-    .alloc_valid  (fe_all_wburst_alloc.valid),
-    .alloc_burst  (fe_all_wburst_alloc.burst),
-    .alloc_id     (fe_all_wburst_alloc.id),
-    .alloc_stream (fe_all_wburst_alloc.stream),
-    .alloc_err    (fe_all_wburst_alloc.err),
-    .op_valid     (fe_all_wr_alloc.valid),
-    .op_burst     (fe_all_wr_alloc.burst),
-    .op_has_tag   (fe_all_wr_alloc.has_tag),
-    .op_last      (fe_all_wr_alloc.last),
-    .wlast_valid  (fe_wt_wline.valid & fe_wt_wline.wlast),
-    .wlast_burst  (fe_wt_wline.burst),
-    .ack_valid    (oe_all_ack_q.valid),
-    .ack_commit   (oe_all_ack_q.commit),
-    .ack_burst    (ack_burst),
-    .drop_valid   (drop_valid_q),
-    .drop_burst   (drop_burst_q),
-    .stream_busy  (burst_stream_busy)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .axi_bvalid    (axi_bvalid),
+    .axi_bready    (axi_bready),
+    .axi_bid       (axi_bid),
+    .axi_bresp     (axi_bresp),
+    .rg_wt_b_late  (rg_wt_b_late),
+    .free_valid    (wt_fe_burst_free_valid),
+    .free_idx      (wt_fe_burst_free_idx),
+    .alloc_valid   (fe_all_wburst_alloc.valid),
+    .alloc_burst   (fe_all_wburst_alloc.burst),
+    .alloc_id      (fe_all_wburst_alloc.id),
+    .alloc_stream  (fe_all_wburst_alloc.stream),
+    .alloc_err     (fe_all_wburst_alloc.err),
+    .op_valid      (fe_all_wr_alloc.valid),
+    .op_burst      (fe_all_wr_alloc.burst),
+    .op_has_tag    (fe_all_wr_alloc.has_tag),
+    .op_last       (fe_all_wr_alloc.last),
+    .wlast_valid   (fe_wt_wline.valid & fe_wt_wline.wlast),
+    .wlast_burst   (fe_wt_wline.burst),
+    .ack_valid     (oe_all_ack_q.valid),
+    .ack_commit    (oe_all_ack_q.commit),
+    .ack_burst     (ack_burst),
+    .drop_valid    (drop_valid_q),
+    .drop_burst    (drop_burst_q),
+    .drop_answered (drop_answered_q),
+    .answer_valid  (|timeout_unsent),
+    .answer_burst  (timeout_burst),
+    .stream_busy   (burst_stream_busy)
   );
 
   // STREAM BUSY
@@ -321,6 +346,7 @@ module mkc_wr_tracker
                            fe_all_wburst_alloc.nosnoop,
                            fe_all_wr_alloc.line_addr,
                            fp_all_rx_req.slice,
-                           fp_all_rx_rsp.slice};
+                           fp_all_rx_rsp.slice,
+                           cu_all_abort.stream};
 
 endmodule

@@ -38,6 +38,9 @@ module mkc_wt_burst_table
   input  mkc_idx_t               ack_burst,
   input  logic                   drop_valid,
   input  mkc_idx_t               drop_burst,
+  input  logic                   drop_answered,  // the line was answered at its timeout
+  input  logic                   answer_valid,   // a line timed out before its request
+  input  mkc_idx_t               answer_burst,
 
   output logic [NUM_STREAMS-1:0] stream_busy
 );
@@ -59,6 +62,7 @@ module mkc_wt_burst_table
     logic        tail;        // youngest burst of its ID still owing B
     logic        waiting;     // older burst of the same ID still owes B
     line_count_t lines;       // tagged lines not yet retired
+    line_count_t owed;        // tagged lines without an outcome for the late B
   } burst_ctrl_t;
 
   burst_ctrl_t ctrl_q [NUM_BURSTS];
@@ -138,9 +142,12 @@ module mkc_wt_burst_table
     logic        wlast_hit;
     logic        ack_hit;
     logic        drop_hit;
+    logic        answer_hit;
+    logic        drop_owed;
     logic        release_hit;
     logic        free_hit;
     line_count_t lines_plus;
+    line_count_t owed_plus;
     burst_ctrl_t base;
 
     assign alloc_hit   = alloc_valid & (alloc_burst == INDEX);
@@ -148,10 +155,13 @@ module mkc_wt_burst_table
     assign wlast_hit   = wlast_valid & (wlast_burst == INDEX);
     assign ack_hit     = ack_valid & (ack_burst == INDEX);
     assign drop_hit    = drop_valid & (drop_burst == INDEX);
+    assign answer_hit  = answer_valid & (answer_burst == INDEX);
+    assign drop_owed   = drop_hit & ~drop_answered;
     assign release_hit = ctrl_q[b].waiting & push & (pred_q[b] == push_idx);
     assign free_hit    = ctrl_q[b].busy & ctrl_q[b].b_sent & (ctrl_q[b].lines == '0);
     assign op_tagged   = op_hit & op_has_tag;
     assign lines_plus  = base.lines + line_count_t'(op_tagged);
+    assign owed_plus   = base.owed + line_count_t'(op_tagged);
 
     always_comb begin
       if (alloc_hit) begin
@@ -165,6 +175,7 @@ module mkc_wt_burst_table
         base.tail       = 1'b1;
         base.waiting    = pred_found;
         base.lines      = '0;
+        base.owed       = '0;
       end else begin
         base = ctrl_q[b];
       end
@@ -172,13 +183,15 @@ module mkc_wt_burst_table
       ctrl_d[b]            = base;
       ctrl_d[b].busy       = base.busy & ~free_hit;
       ctrl_d[b].err        = base.err | (op_hit & ~op_has_tag);
-      ctrl_d[b].line_fail  = base.line_fail | (ack_hit & ~ack_commit) | drop_hit;
+      ctrl_d[b].line_fail  = base.line_fail | (ack_hit & ~ack_commit) | drop_hit | answer_hit;
       ctrl_d[b].split_done = base.split_done | (op_hit & op_last);
       ctrl_d[b].wlast_seen = base.wlast_seen | wlast_hit;
       ctrl_d[b].b_sent     = base.b_sent | push_vec[b];
       ctrl_d[b].tail       = base.tail & ~(alloc_valid & id_match[b]);
       ctrl_d[b].waiting    = base.waiting & ~release_hit;
       ctrl_d[b].lines      = lines_plus - line_count_t'(ack_hit) - line_count_t'(drop_hit);
+      ctrl_d[b].owed       = owed_plus - line_count_t'(ack_hit) - line_count_t'(drop_owed)
+                             - line_count_t'(answer_hit);
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -200,7 +213,7 @@ module mkc_wt_burst_table
     assign busy_vec[b] = ctrl_q[b].busy;
     assign eligible[b] = ctrl_q[b].busy & ~ctrl_q[b].b_sent & ~ctrl_q[b].waiting &
                          ctrl_q[b].split_done & ctrl_q[b].wlast_seen &
-                         (~ctrl_q[b].late | (ctrl_q[b].lines == '0));
+                         (~ctrl_q[b].late | (ctrl_q[b].owed == '0));
   end
 
   // B SELECTION

@@ -23,6 +23,7 @@ module mkc_wt_line
   input  logic          completion_ok,
   input  logic          timeout_hit,
   input  logic          abort_hit,
+  input  logic          broadcast_hit,  // the abort broadcast of this tag's own failure
   input  logic          drop_pick,
   input  logic          retire_hit,   // acknowledge or drop retire
   input  logic          blocked,
@@ -43,7 +44,9 @@ module mkc_wt_line
   output logic          completion_taken,
   output logic          completion_unexpected,
   output logic          ded_taken,
-  output logic          timeout_taken
+  output logic          timeout_taken,
+  output logic          timeout_unsent,  // timed out before its request was sent
+  output logic          timed_out
 );
 
   typedef enum logic [3:0] {
@@ -63,6 +66,7 @@ module mkc_wt_line
   logic        aborted_q;
   logic        failed_q;
   logic        timed_out_q;
+  logic        broadcast_owed_q;
   logic        aborted_d;
   logic        failed_d;
   logic        timed_out_d;
@@ -73,29 +77,36 @@ module mkc_wt_line
   mkc_idx_t    burst_q;
   logic        nosnoop_now;
   logic        in_flight;
+  logic        unsent;
 
   // OUTPUTS
   assign in_flight = (state_q == LINE_SENT) | (state_q == LINE_RETRY) | (state_q == LINE_GRANTED) |
                      (state_q == LINE_DATA_SENT);
+  assign unsent    = (state_q == LINE_READY);
 
+  // A line in READY is watched too, blocked or not, so a lost predecessor cannot hold it
+  // forever. Once timed out it never requests and leaves through the drop path.
   assign live           = (state_q != LINE_IDLE);
-  assign request        = (state_q == LINE_READY) & ~aborted_q & ~blocked;
+  assign request        = unsent & ~aborted_q & ~timed_out_q & ~blocked;
   assign data_request   = (state_q == LINE_GRANTED);
   assign cmp_ok         = (state_q == LINE_DONE) & ~failed_q & ~aborted_q;
   assign abort_ack      = (state_q == LINE_DONE) & (failed_q | aborted_q);
-  assign waiting        = in_flight & ~timed_out_q;
-  assign drop_candidate = (state_q == LINE_READY) & aborted_q & ~blocked;
+  assign waiting        = (in_flight | unsent) & ~timed_out_q;
+  assign drop_candidate = unsent & (aborted_q | timed_out_q) & ~broadcast_owed_q & ~timeout_unsent
+                          & ~blocked;
   assign stream         = stream_q;
   assign burst          = burst_q;
+  assign timed_out      = timed_out_q;
 
   assign request_info.opcode  = opcode_q;
   assign request_info.relaxed = relaxed_q;
 
-  // A completion in the cycle of the timeout wins, and the timeout is dropped.
+  // A completion in the cycle of the timeout wins, and so does a first send.
   assign completion_taken      = completion_hit & (state_q == LINE_DATA_SENT);
   assign completion_unexpected = completion_hit & (state_q != LINE_DATA_SENT);
   assign ded_taken             = data_hit & data_ded & (state_q == LINE_GRANTED);
-  assign timeout_taken         = timeout_hit & waiting & ~completion_taken;
+  assign timeout_taken         = timeout_hit & waiting & ~completion_taken & ~(unsent & sent_hit);
+  assign timeout_unsent        = timeout_taken & unsent;
 
   // NEXT STATE
   always_comb begin
@@ -173,6 +184,16 @@ module mkc_wt_line
       aborted_q   <= aborted_d;
       failed_q    <= failed_d;
       timed_out_q <= timed_out_d;
+    end
+  end
+
+  // An unsent line that failed stays until its own abort broadcast has gone, since the
+  // broadcast finds the younger writes through this tag's column of the age matrix.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      broadcast_owed_q <= 1'b0;
+    end else if (timeout_unsent | broadcast_hit | alloc_hit) begin
+      broadcast_owed_q <= timeout_unsent;
     end
   end
 
