@@ -23,7 +23,11 @@ module mkc_containment_checker
   localparam int unsigned WR_PTR_W = $clog2(NUM_WR_TRACKERS);
   localparam int unsigned RD_PTR_W = $clog2(NUM_RD_TRACKERS);
   localparam int unsigned STREAM_IDX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
+  // The specification counts from the fabric port, and a failing completion reaches this unit
+  // one cycle later through the RX input register. Double-bit and timeout failures arrive no
+  // later than their port cycle, so the tighter bound holds for them too.
   localparam int unsigned IRQ_BUDGET = 16;
+  localparam int unsigned RX_STAGES  = 1;
 
   for (genvar p = 0; p < FAIL_PORTS; p++) begin : g_port
     logic                    fail_valid;
@@ -53,7 +57,7 @@ module mkc_containment_checker
     // the interrupt follows an unmasked failure within the budget
     property p_irq_budget;
       @(posedge clk) disable iff (!rst_n)
-        fail_valid && fail_unmasked |-> ##[1:IRQ_BUDGET] irq;
+        fail_valid && fail_unmasked |-> ##[1:IRQ_BUDGET-RX_STAGES] irq;
     endproperty
     assert property (p_irq_budget) else $error("interrupt later than its budget");
   end
