@@ -256,9 +256,9 @@ Each write tag runs through these states.
      - Completion held, waiting for its pick
 
 Flags beside the state record that the write was aborted, timed out, saw a
-double-bit error or failed. ``wt_fp_req_vec`` is READY, not blocked and not
-aborted, and the request leaves READY in the cycle the fabric port picks it
-(``fp_all_wr_req_sent``). ``wt_oe_cmp_ok_vec`` is set for an OK completion of
+double-bit error or failed. ``wt_fp_req_vec`` is READY, not blocked, not
+aborted and not timed out, and the request leaves READY in the cycle the fabric
+port picks it (``fp_all_wr_req_sent``). ``wt_oe_cmp_ok_vec`` is set for an OK completion of
 a write that has neither failed nor been aborted, and ``wt_oe_abort_ack_vec``
 for any other completion. Both clear on the tag's ``oe_all_ack_q``, which
 frees the tag.
@@ -267,12 +267,20 @@ A completion outside DATA_SENT, or one that names a read tag, is dropped and
 reported on ``wt_cu_err`` as ``ERR_PROTOCOL``. Failures go out on
 ``wt_cu_fail`` (``mkc_fail_t``), combinationally in the cycle they are seen:
 port 0 for completion errors, port 1 for a double-bit error at data send, port
-2 for a timeout. A timeout is taken only while the tag waits for its
-completion, and a completion in the same cycle wins.
+2 for a timeout. A timeout is taken in READY and while the tag waits for its
+completion. A completion or a first send in the same cycle wins.
 
 An abort mark on a tag that has not been sent drops it. It never requests, and
 once its W line is in and it is unblocked it retires on ``wt_oe_drop_retire``,
 one per cycle. A sent tag finishes the protocol and acknowledges abort.
+
+A timeout in READY drops the tag in the same way, blocked or not. We announce
+``wt_cu_ready`` with the W line so containment arms the tag before its request,
+because otherwise a tag queued behind a lost tracker on its line would never be
+watched and the strict writes behind it in its stream would never commit. The
+tag keeps its hazard entry until its predecessor leaves, and it also waits for
+the abort broadcast of its own failure, because that broadcast finds the
+younger writes through the tag's column of the age matrix.
 
 Burst table and B
 -----------------
@@ -281,8 +289,10 @@ Each write burst entry holds the AXI ID, stream, B mode (sampled from
 ``rg_wt_b_late`` at acceptance), an error flag, the count of lines
 outstanding, and whether the split is complete and WLAST has been seen. In
 early mode B is ready at ``fe_wt_wline`` with ``wlast``. In late mode it is
-ready when the split is complete, WLAST is in and every tagged line has
-retired. Per-ID order uses an ID CAM with a tail bit and a predecessor pointer,
+ready when the split is complete, WLAST is in and every tagged line has an
+outcome. A second count (owed) is used for this, because a line that timed out
+before its request has its outcome at the timeout but holds its tag, and the
+entry, until its drop retire. Per-ID order uses an ID CAM with a tail bit and a predecessor pointer,
 like the hazard CAM. B leaves through a registered output, one per cycle, and
 the entry is freed when its B has gone and its lines have retired.
 
@@ -309,7 +319,10 @@ is reported as ``ERR_RBUF_DED`` and a correction as ``EVT_RBUF_SEC``.
 
 A tag is freed when its last R beat has left and it has released the CAM. A
 timed-out tag returns SLVERR beats and keeps its slot until its late data has
-arrived.
+arrived. A tag is armed for its timeout at allocation (``rt_cu_ready``) and
+watched in WAIT as well. A timeout there cancels the request, and once the tag
+is unblocked it releases the CAM through ``rt_oe_release`` in a cycle without a
+last flit, then waits for its beats to leave like any other tag.
 
 Fabric port
 ===========
@@ -356,19 +369,27 @@ failure queues one abort broadcast, sent registered on ``cu_all_abort``
 (``mkc_abort_t``) one per cycle in arrival order, and the pending bit clears
 the cycle after the stream's last queued broadcast has gone.
 
-The timeout wheel keeps a coarse deadline per tracker, written on the first
-send as the coarse time (cycle count shifted right by ``TICK_SHIFT``) plus the
-stream's timeout plus one. A scan pointer visits one write and one read
-tracker per cycle and raises ``cu_wt_timeout`` or ``cu_rt_timeout`` when the
-tracker still waits, its deadline has passed and its stream's timeout is not
-zero. The comparison is made modulo one bit more than the deadline width to
-survive the wrap of the coarse time.
+The timeout wheel keeps a coarse deadline per tracker, written as the coarse
+time (cycle count shifted right by ``TICK_SHIFT``) plus the stream's timeout
+plus one. It is written when the tracker becomes ready (``wt_cu_ready``,
+``rt_cu_ready``, taken one cycle late so the engine's stream array is already
+loaded) and again on the first send. A scan pointer visits one write and one
+read tracker per cycle and raises ``cu_wt_timeout`` or ``cu_rt_timeout`` when
+the tracker still waits, its deadline has passed and its stream's timeout is
+not zero. A tracker armed in the cycle of its compare is skipped. The
+comparison is made modulo one bit more than the deadline width to survive the
+wrap of the coarse time.
 
 Error sources (``wt_cu_fail``, ``fe_cu_err``, ``wt_cu_err``, ``rt_cu_err``,
-``fp_cu_err``) each have a holding register. A round-robin arbiter moves one
-record (``mkc_err_record_t``) per cycle into the 16-entry log FIFO, adding the
-fabric tag and the line address from the engine's arrays. A record that finds
-its holding register full is counted as lost. Counters, status bits and the
+``fp_cu_err``) each have a holding register. Each event is registered once,
+and its line address is taken from the engine's arrays in that next cycle and
+kept with it, so a tracker reused while the record waits does not change it.
+Each source has its own 64:1 or 96:1 mux of the line address for this. The
+read buffer error comes three cycles after its beat, when the tag of a last
+beat may already be reused, so its address is taken from ``rt_cu_row_check``
+at the s1 stage and delayed to match. A round-robin arbiter moves one record
+(``mkc_err_record_t``) per cycle into the 16-entry log FIFO. A record that
+finds its holding register full is counted as lost. Counters, status bits and the
 per-stream error counts are updated from the events themselves, so the
 interrupt never waits for the log. ``irq`` is a flop of the unmasked status.
 
@@ -496,10 +517,18 @@ Signals between units
      - ``mkc_err_event_t``
      - fe, wt, rt, fp to cu
      - Error and counted events
+   * - ``wt_cu_ready``, ``rt_cu_ready``
+     - ``mkc_idx_event_t``
+     - wt, rt to cu
+     - Tracker ready to issue, arms its timeout
+   * - ``rt_cu_row_check``
+     - ``mkc_idx_event_t``
+     - rt to cu
+     - Read buffer row under check, for the log's line address
    * - ``*_cu_stream_busy``, ``*_cu_wait_vec``
      - vectors
      - fe, wt, rt, oe to cu
-     - Idle inputs, trackers waiting for the fabric
+     - Idle inputs, trackers watched for a timeout
    * - ``cu_all_stream_state``
      - ``mkc_stream_state_e``
      - cu to fe, rg
@@ -510,7 +539,7 @@ Signals between units
      - Stream has a failure not yet broadcast
    * - ``cu_all_abort``
      - ``mkc_abort_t``
-     - cu to fe, oe
+     - cu to fe, oe, wt
      - Abort broadcast
    * - ``cu_wt_timeout``, ``cu_rt_timeout``
      - ``mkc_idx_event_t``
@@ -641,8 +670,9 @@ Budgets
        96 read slots are busy.
    * - Failing completion to interrupt
      - 16 cycles
-     - Input register, decode and failure, status flop and ``irq`` flop,
-       about 5 cycles. The log arbitration is off this path.
+     - Completion at the port in cycle F, RX input register and decode with
+       ``wt_cu_fail`` in F+1, event register in F+2, status flop in F+3 and
+       ``irq`` flop, so ``irq`` is high in F+4. The log is off this path.
 
 The margins are thin, so the tracker overhead outside the home's latency must
 stay within 10 cycles for writes and for reads.

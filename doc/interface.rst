@@ -1125,11 +1125,15 @@ Timeouts
 --------
 
 Each stream has a timeout ``S_TIMEOUT`` of T ticks of 256 cycles. T = 0
-disables timeouts of the stream. A tracker is armed in the cycle its request is
-first sent, from the value of T at that time. A resend does not re-arm it. A
-write is watched until its completion arrives, and a read until its last data
-flit arrives. A tracker of a stream whose ``S_TIMEOUT`` is 0 when it is checked
-does not time out.
+disables timeouts of the stream. Every tracker is watched from the cycle its
+line op is ready to issue. A write is ready once the last W beat of its line op
+is in the write buffer, and a read once its line op has been split, which is
+after its fence has cleared. The tracker is armed when it becomes ready, even
+if an older operation on its line still holds it, and armed again in the cycle
+its request is first sent. Each arming takes the value of T at that time, and
+a resend does not re-arm. A write is watched until its completion arrives, and
+a read until its last data flit arrives. A tracker of a stream whose
+``S_TIMEOUT`` is 0 when it is checked does not time out.
 
 With the request first at the port in cycle t0 and T > 0:
 
@@ -1138,15 +1142,37 @@ With the request first at the port in cycle t0 and T > 0:
 * a tracker still waiting in cycle t0 + 256·(T+2) + N + 2 has timed out, with N
   equal to ``NUM_WR_TRACKERS`` for a write and ``NUM_RD_TRACKERS`` for a read.
 
-In between, either outcome is allowed. A response that the bridge sees in the
-cycle its timeout fires wins, and the timeout is dropped.
+A tracker that has not sent its request is timed from the cycle t1 in which it
+became ready. It does not time out before t1 + 256·T, and one still unsent in
+cycle t1 + 256·(T+2) + N + 3 has timed out. The ports do not show t1. It is no
+earlier than the handshake of the line op's last W beat for a write, or of the
+AR for a read.
 
-A timed-out write fails. It stays, takes its grant or retry, sends its data and
-waits for its completion (of any status), then acknowledges abort. A timed-out
-read answers SLVERR on every beat of the line, with RDATA zero and RUSER all
-ones, when the line's turn comes. Its tracker stays until all its late flits
-have arrived, which are then discarded, and the line stays in flight until
-then. A tracker whose late messages never come is never freed.
+In between, either outcome is allowed. A response that the bridge sees in the
+cycle its timeout fires wins, and the timeout is dropped. A first send in that
+cycle wins too, and the tracker is then timed from the send.
+
+A timed-out write fails. If its request was sent, it stays, takes its grant or
+retry, sends its data and waits for its completion (of any status), then
+acknowledges abort. If not, the request is never sent and the write is dropped
+at once, so a late-mode B no longer waits for it and is SLVERR. A timeout of a
+write that was already aborted is a failure too, and it contains the stream
+again if the stream was re-enabled since.
+
+A timed-out read answers SLVERR on every beat of the line, with RDATA zero and
+RUSER all ones, when the line's turn comes. If its request was sent, its
+tracker stays until all its late flits have arrived, which are then discarded,
+and the line stays in flight until then. If not, the request is never sent.
+
+A tracker that timed out before its request keeps its place on its line. It
+leaves once every older operation on the line has finished, and the next
+operation on the line then goes as if it had finished. A tracker whose late
+messages never come is never freed, and neither is any tracker queued behind it
+on its line, but each of those is answered by its own timeout.
+
+Every timeout is an event of type ``ERR_WR_TIMEOUT`` or ``ERR_RD_TIMEOUT``,
+whether the request was sent or not. Its record carries the tracker's stream,
+fabric tag and line address.
 
 Error log, counters and interrupt
 ---------------------------------
@@ -1175,8 +1201,10 @@ also count in that stream's error count (16 bits, saturating).
      - Line address of that tracker, 0 when tag valid is 0
 
 Tag valid is 0 for ``ERR_STREAM_RANGE`` and for a message whose tag is outside
-every tracker. For ``ERR_PROTOCOL`` with a tag inside the tracker range the
-stream and line address are those of the tracker the tag names, which are only
+every tracker. The stream and line address of a record are those the tracker
+held when the event happened, even if the record waits and the tracker is
+reused before it enters the log. For ``ERR_PROTOCOL`` with a tag inside the
+tracker range they are those of the tracker the tag names, which are only
 meaningful while that tracker holds a line op.
 
 Records of one type enter the log in event order. The order between records of
