@@ -103,9 +103,9 @@ Failing tests:
   stream state are read when a burst leaves the AW input buffer, not in the cycle of its AW
   handshake as the specification requires, so an `S_CTRL` write that lands while the burst
   still waits changes its mode.
-- `top_rand_drop_mixed`: with 1% of home responses dropped, writes younger than a timed-out
-  write of the stream get their completions but are never acknowledged, and their lines stay
-  blocked at the home until the cycle watchdog fires.
+- `top_rand_drop_mixed`: the reference model does not yet follow the rule for a tracker that
+  times out before its request is sent (*Mackerel-IOCU interface*, section "Timeouts"), so it
+  flags those failures and waits for their acknowledges.
 
 Missed targets (each is the requirements' figure, measured by `make test`):
 
@@ -125,8 +125,8 @@ Not yet built or not yet run:
   of its late completion, a partial write with a double-bit buffer error, re-enabling a stream
   with reads in flight, drain and re-enable through APB (design review rows R6 to R9 have no
   top-level test yet).
-- The failing-completion-to-interrupt latency is checked by an assertion in the containment
-  checker (16 cycles) but not measured and printed by a test.
+- The failing-completion-to-interrupt latency is checked from the port by an assertion (16
+  cycles) but not measured and printed by a test.
 - A directed test for the protocol model's tag-reuse counterexample (*Protocol models*): the
   home obligation is in the specification, and the home model does not yet hold requests on it.
 - The mutant table (`dv/mutants/table.tsv`, 30 deliberate test bugs, 15 in control logic) is
@@ -134,6 +134,7 @@ Not yet built or not yet run:
   outside CI and covers only the ordering engine. `make coverage` and `make pnr` do not exist yet.
 - An error completion of a write that was already aborted counts as a new failure, so after a
   re-enable it can contain the stream again and abort writes accepted since.
-- A log record that waits in its holding register reads its line address when it enters the
-  log, so if its tracker was reused meanwhile the record carries the new line.
+- A write that failed and never gets its late completion stays in the age rows and read fences
+  of its stream, so after a re-enable a strict write of the stream holding an OK completion, or
+  a strict read fenced on it, waits on it forever.
 - The RTL has not been run through `verible-verilog-format`.
