@@ -268,7 +268,9 @@ reported on ``wt_cu_err`` as ``ERR_PROTOCOL``. Failures go out on
 ``wt_cu_fail`` (``mkc_fail_t``), combinationally in the cycle they are seen:
 port 0 for completion errors, port 1 for a double-bit error at data send, port
 2 for a timeout. A timeout is taken in READY and while the tag waits for its
-completion. A completion or a first send in the same cycle wins.
+completion, and a completion in the same cycle wins. A tag in READY masks its
+request in the timeout cycle, so a send never races the timeout and the request
+pick stays off the path into ``cu_oe_hold``.
 
 An abort mark on a tag that has not been sent drops it. It never requests, and
 once its W line is in and it is unblocked it retires on ``wt_oe_drop_retire``,

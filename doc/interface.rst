@@ -1149,8 +1149,7 @@ earlier than the handshake of the line op's last W beat for a write, or of the
 AR for a read.
 
 In between, either outcome is allowed. A response that the bridge sees in the
-cycle its timeout fires wins, and the timeout is dropped. A first send in that
-cycle wins too, and the tracker is then timed from the send.
+cycle its timeout fires wins, and the timeout is dropped.
 
 A timed-out write fails. If its request was sent, it stays, takes its grant or
 retry, sends its data and waits for its completion (of any status), then

@@ -170,13 +170,11 @@ module mkc_rt_tag_table
                                       : ROW_ADDR_W'(fp_rt_rx_dat.tag);
 
   // TIMEOUT
-  // A flit for the same tag in the same cycle wins over the timeout, and so does a first
-  // send.
+  // A flit for the same tag in the same cycle wins over the timeout. A line not yet sent
+  // masks its request in the timeout cycle, so no send races it.
   assign timeout_accept = cu_rt_timeout.valid & tag_in_range(cu_rt_timeout.tag)
                         & rt_cu_wait_vec[timeout_sel]
-                        & ~(flit_expected & (fp_rt_rx_dat.tag == cu_rt_timeout.tag))
-                        & ~(fp_all_rd_req_sent.valid & ~fp_all_rd_req_sent.resend
-                            & (fp_all_rd_req_sent.tag == cu_rt_timeout.tag));
+                        & ~(flit_expected & (fp_rt_rx_dat.tag == cu_rt_timeout.tag));
 
   // UNSENT DROP
   // A line that timed out before its request never sends it. It leaves the hazard chain
@@ -288,15 +286,23 @@ module mkc_rt_tag_table
   end
 
   // REQUESTS AND STATUS
+  // The wait vector is built apart from the requests, which depend on the timeout it
+  // qualifies.
   always_comb begin
     for (int unsigned t = 0; t < NRD; t++) begin
-      rt_fp_req_vec[t]          = (state_q[t] == LINE_QUEUED) & ~timed_out_q[t] & ~oe_rt_blocked[t];
+      rt_fp_req_vec[t]          = (state_q[t] == LINE_QUEUED) & ~timed_out_q[t] & ~oe_rt_blocked[t]
+                                & ~(cu_rt_timeout.valid & (cu_rt_timeout.tag == mkc_idx_t'(t)));
       rt_fp_req_info[t].opcode  = nosnoop_q[t] ? FAB_RD_NOSNOOP : FAB_RD_SNAPSHOT;
       rt_fp_req_info[t].relaxed = relaxed_q[t];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned t = 0; t < NRD; t++) begin
       rt_cu_wait_vec[t] = ((state_q[t] == LINE_QUEUED) | (state_q[t] == LINE_SENT)
                         | (state_q[t] == LINE_RETRY) | (state_q[t] == LINE_DATA))
                         & ~timed_out_q[t];
-      tt_bt_ready[t] = (state_q[t] == LINE_DONE) | timed_out_q[t];
+      tt_bt_ready[t]    = (state_q[t] == LINE_DONE) | timed_out_q[t];
     end
   end
 

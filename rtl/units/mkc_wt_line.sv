@@ -85,9 +85,11 @@ module mkc_wt_line
   assign unsent    = (state_q == LINE_READY);
 
   // A line in READY is watched too, blocked or not, so a lost predecessor cannot hold it
-  // forever. Once timed out it never requests and leaves through the drop path.
+  // forever. Once timed out it never requests and leaves through the drop path. The
+  // request is masked in the timeout cycle so a send never races the timeout, which keeps
+  // the request pick off the failure and hold path.
   assign live           = (state_q != LINE_IDLE);
-  assign request        = unsent & ~aborted_q & ~timed_out_q & ~blocked;
+  assign request        = unsent & ~aborted_q & ~timed_out_q & ~timeout_hit & ~blocked;
   assign data_request   = (state_q == LINE_GRANTED);
   assign cmp_ok         = (state_q == LINE_DONE) & ~failed_q & ~aborted_q;
   assign abort_ack      = (state_q == LINE_DONE) & (failed_q | aborted_q);
@@ -101,11 +103,11 @@ module mkc_wt_line
   assign request_info.opcode  = opcode_q;
   assign request_info.relaxed = relaxed_q;
 
-  // A completion in the cycle of the timeout wins, and so does a first send.
+  // A completion in the cycle of the timeout wins, and the timeout is dropped.
   assign completion_taken      = completion_hit & (state_q == LINE_DATA_SENT);
   assign completion_unexpected = completion_hit & (state_q != LINE_DATA_SENT);
   assign ded_taken             = data_hit & data_ded & (state_q == LINE_GRANTED);
-  assign timeout_taken         = timeout_hit & waiting & ~completion_taken & ~(unsent & sent_hit);
+  assign timeout_taken         = timeout_hit & waiting & ~completion_taken;
   assign timeout_unsent        = timeout_taken & unsent;
 
   // NEXT STATE
