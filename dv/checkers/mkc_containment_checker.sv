@@ -15,6 +15,8 @@ module mkc_containment_checker
   input mkc_idx_event_t             cu_rt_timeout,
   input logic [NUM_WR_TRACKERS-1:0] wt_cu_wait_vec,
   input logic [NUM_RD_TRACKERS-1:0] rt_cu_wait_vec,
+  input mkc_idx_event_t             wt_cu_ready,
+  input mkc_idx_event_t             rt_cu_ready,
   input logic [NUM_WR_TRACKERS-1:0] abort_pending_q,
   input logic [15:0]                rg_cu_int_mask,
   input logic                       irq
@@ -84,6 +86,40 @@ module mkc_containment_checker
   endproperty
   assert property (p_write_timeout_waiting) else $error("write timeout for a tag that is not waiting");
 
+  // WATCH STARTS ARMED
+  // A tracker starts to wait only in the cycle after it announced itself ready, so no tracker
+  // waits without a deadline.
+  logic [NUM_WR_TRACKERS-1:0] wr_wait_prev_q;
+  logic [NUM_RD_TRACKERS-1:0] rd_wait_prev_q;
+  logic [NUM_WR_TRACKERS-1:0] wr_ready_prev_q;
+  logic [NUM_RD_TRACKERS-1:0] rd_ready_prev_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_wait_prev_q  <= '0;
+      rd_wait_prev_q  <= '0;
+      wr_ready_prev_q <= '0;
+      rd_ready_prev_q <= '0;
+    end else begin
+      wr_wait_prev_q  <= wt_cu_wait_vec;
+      rd_wait_prev_q  <= rt_cu_wait_vec;
+      wr_ready_prev_q <= wt_cu_ready.valid ? (NUM_WR_TRACKERS'(1) << wt_cu_ready.tag[WR_PTR_W-1:0]) : '0;
+      rd_ready_prev_q <= rt_cu_ready.valid ? (NUM_RD_TRACKERS'(1) << rt_cu_ready.tag[RD_PTR_W-1:0]) : '0;
+    end
+  end
+
+  property p_write_wait_armed;
+    @(posedge clk) disable iff (!rst_n)
+      (wt_cu_wait_vec & ~wr_wait_prev_q & ~wr_ready_prev_q) == '0;
+  endproperty
+  assert property (p_write_wait_armed) else $error("write tracker waits without a ready arm");
+
+  property p_read_wait_armed;
+    @(posedge clk) disable iff (!rst_n)
+      (rt_cu_wait_vec & ~rd_wait_prev_q & ~rd_ready_prev_q) == '0;
+  endproperty
+  assert property (p_read_wait_armed) else $error("read tracker waits without a ready arm");
+
   property p_read_timeout_waiting;
     @(posedge clk) disable iff (!rst_n)
       cu_rt_timeout.valid |-> rt_cu_wait_vec[cu_rt_timeout.tag[RD_PTR_W-1:0]];
@@ -106,6 +142,8 @@ bind mkc_containment mkc_containment_checker #(
   .cu_rt_timeout   (cu_rt_timeout),
   .wt_cu_wait_vec  (wt_cu_wait_vec),
   .rt_cu_wait_vec  (rt_cu_wait_vec),
+  .wt_cu_ready     (wt_cu_ready),
+  .rt_cu_ready     (rt_cu_ready),
   .abort_pending_q (abort_pending_q),
   .rg_cu_int_mask  (rg_cu_int_mask),
   .irq             (irq)
