@@ -133,9 +133,9 @@ Failing tests:
 - `top_reenable_fence_mixed`: a write dropped by containment while it waits on its line behind a
   read that never finishes stays in the fence of a strict read accepted after the re-enable, so
   the read never goes out.
-- `top_rand_drop_mixed`: with 1% of home responses dropped, writes younger than a timed-out
-  write of the stream get their completions but are never acknowledged, and their lines stay
-  blocked at the home until the cycle watchdog fires.
+- `top_rand_drop_mixed`: the reference model does not yet follow the rule for a tracker that
+  times out before its request is sent (*Mackerel-IOCU interface*, section "Timeouts"), so it
+  flags those failures and waits for their acknowledges.
 
 Missed targets (each is the requirements' figure, measured by `make test`):
 
@@ -153,13 +153,14 @@ Not yet built or not yet run:
   of its late completion, a partial write with a double-bit buffer error, re-enabling a stream
   with reads in flight, drain and re-enable through APB (design review row R9 has no
   top-level test yet).
-- The failing-completion-to-interrupt latency is checked by an assertion in the containment
-  checker (16 cycles) but not measured and printed by a test.
+- The failing-completion-to-interrupt latency is checked from the port by an assertion (16
+  cycles) but not measured and printed by a test.
 - The mutant table (`dv/mutants/table.tsv`, 30 deliberate test bugs, 15 in control logic) is
   drawn but has not been run, and no unit's share is in CI yet. `make formal` runs
   outside CI and covers only the ordering engine. `make coverage` and `make pnr` do not exist yet.
 - An error completion of a write that was already aborted counts as a new failure, so after a
   re-enable it can contain the stream again and abort writes accepted since.
-- A log record that waits in its holding register reads its line address when it enters the
-  log, so if its tracker was reused meanwhile the record carries the new line.
+- A write that failed and never gets its late completion stays in the age rows and read fences
+  of its stream, so after a re-enable a strict write of the stream holding an OK completion, or
+  a strict read fenced on it, waits on it forever.
 - The RTL has not been run through `verible-verilog-format`.
