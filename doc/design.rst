@@ -75,12 +75,19 @@ Front end
 =========
 
 The AW, W and AR channels enter through skid buffers, so the ready outputs
-come from flops. An AW takes the lowest free write burst entry, which the
-write tracker offers on ``wt_fe_burst_free_*``, and an AR the lowest free read
-burst entry. In the acceptance cycle the front end checks the stream number
-and the stream state and announces the burst on ``fe_all_wburst_alloc`` or
-``fe_all_rburst_alloc`` (``mkc_burst_alloc_t``). A burst with a stream out of
-range, or of a stream that is not NORMAL, is announced with ``err`` set.
+come from flops. In the handshake cycle the front end checks the stream number
+and the stream state, and for an AW it samples the stream's B mode from
+``rg_wt_b_late``. These results travel with the request through the skid
+buffer, so a register write or a state change while the request waits there
+does not affect it. An abort of the stream in that time marks the request.
+
+When a request leaves the skid buffer, an AW takes the lowest free write burst
+entry, which the write tracker offers on ``wt_fe_burst_free_*``, and an AR the
+lowest free read burst entry. The front end announces the burst on
+``fe_all_wburst_alloc`` or ``fe_all_rburst_alloc`` (``mkc_burst_alloc_t``)
+with the sampled B mode in ``b_late``. A burst with a stream out of range, of a
+stream that was not NORMAL at the handshake, or marked in the skid buffer is
+announced with ``err`` set, which has the same effect as a mark on every op.
 
 Write splitter
 --------------
@@ -92,8 +99,8 @@ free write tag offered on ``wt_fe_tag_free_*`` and stalls while none is
 offered. An op of a burst that is ``err``, or that an abort of its stream has
 marked, is sent with ``has_tag`` clear. ``last`` flags the final op of a burst.
 
-When ``cu_all_abort`` is valid, every burst of that stream in the AW queue, in
-the AR store and in either splitter is marked, including the op being split in
+When ``cu_all_abort`` is valid, every burst of that stream in the skid
+buffers, in the AW queue, in the AR store and in either splitter is marked, including the op being split in
 that same cycle, which must not take a tag. Marks stay on a burst for its
 lifetime.
 
@@ -277,8 +284,8 @@ one per cycle. A sent tag finishes the protocol and acknowledges abort.
 Burst table and B
 -----------------
 
-Each write burst entry holds the AXI ID, stream, B mode (sampled from
-``rg_wt_b_late`` at acceptance), an error flag, the count of lines
+Each write burst entry holds the AXI ID, stream, B mode (``b_late`` of
+``fe_all_wburst_alloc``), an error flag, the count of lines
 outstanding, and whether the split is complete and WLAST has been seen. In
 early mode B is ready at ``fe_wt_wline`` with ``wlast``. In late mode it is
 ready when the split is complete, WLAST is in and every tagged line has

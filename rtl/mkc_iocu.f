@@ -8,6 +8,7 @@ rtl/common/mkc_find_first.sv
 rtl/common/mkc_rr_arbiter.sv
 rtl/common/mkc_ram_1r1w.sv
 rtl/units/mkc_fe_marks.sv
+rtl/units/mkc_fe_input_marks.sv
 rtl/units/mkc_fe_splitter.sv
 rtl/units/mkc_fe_line_assembly.sv
 rtl/units/mkc_fe_wbuf.sv

@@ -27,6 +27,7 @@ package mkc_pkg;
   localparam int unsigned ERR_COUNT_W   = 16;
   localparam int unsigned COUNTER_W     = 32;
   localparam int unsigned FENCE_DEPTH   = 16;  // strict read bursts waiting on writes
+  localparam int unsigned AW_AHEAD_W    = 2;   // AWs an AR can find in the two-entry AW skid buffer
   localparam int unsigned WBUF_RD_LAT   = 3;   // write buffer read request to decoded data
   localparam int unsigned APB_ADDR_W    = 12;
 
@@ -241,6 +242,8 @@ package mkc_pkg;
     logic        relaxed;
     logic        nosnoop;
     logic        err;       // answered SLVERR without the fabric
+    logic        b_late;    // B mode sampled at the AW handshake, 0 for a read
+    logic [AW_AHEAD_W-1:0] aw_ahead;  // AWs handshaken no later than this AR, not yet passed on
   } mkc_burst_alloc_t;
 
   typedef struct packed {

@@ -38,6 +38,7 @@ module mkc_axi_frontend_checker
 
   // UNIT PORTS
   input mkc_stream_state_e      cu_all_stream_state [NUM_STREAMS],
+  input logic [NUM_STREAMS-1:0] rg_fe_b_late,
   input mkc_abort_t             cu_all_abort,
   input logic                   wt_fe_burst_free_valid,
   input mkc_idx_t               wt_fe_burst_free_idx,
@@ -116,10 +117,77 @@ module mkc_axi_frontend_checker
     fe_all_rd_alloc.valid && fe_all_rd_alloc.has_tag |-> rt_fe_tag_free_valid
                                                         && fe_all_rd_alloc.tag == rt_fe_tag_free_idx);
 
-  wburst_err_rule: assert property (@(posedge clk) disable iff (!rst_n)
-    fe_all_wburst_alloc.valid |-> fe_all_wburst_alloc.err == !stream_normal(fe_all_wburst_alloc.stream));
-  rburst_err_rule: assert property (@(posedge clk) disable iff (!rst_n)
-    fe_all_rburst_alloc.valid |-> fe_all_rburst_alloc.err == !stream_normal(fe_all_rburst_alloc.stream));
+  // STREAM CHECKS AT THE HANDSHAKE
+  // The stream state and the B mode count in the handshake cycle. An abort of the stream from
+  // that cycle until the burst is passed on marks it, which it reports as err.
+  typedef struct {
+    mkc_stream_t stream;
+    logic        err;
+    logic        b_late;
+  } handshake_t;
+
+  handshake_t aw_waiting [$];
+  handshake_t ar_waiting [$];
+
+  function automatic logic late_of(mkc_stream_t stream);
+    for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
+      if (stream == STREAM_W'(s)) begin
+        return rg_fe_b_late[s];
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_waiting.delete();
+      ar_waiting.delete();
+    end else begin
+      if (cu_all_abort.valid) begin
+        foreach (aw_waiting[k]) begin
+          if (aw_waiting[k].stream == cu_all_abort.stream) aw_waiting[k].err = 1'b1;
+        end
+        foreach (ar_waiting[k]) begin
+          if (ar_waiting[k].stream == cu_all_abort.stream) ar_waiting[k].err = 1'b1;
+        end
+      end
+      if (fe_all_wburst_alloc.valid) begin
+        wburst_after_handshake: assert (aw_waiting.size() != 0)
+          else $error("write burst passed on without an AW handshake");
+        if (aw_waiting.size() != 0) begin
+          wburst_err_rule: assert (fe_all_wburst_alloc.err == aw_waiting[0].err)
+            else $error("write burst err %0b, expected %0b from its handshake",
+                        fe_all_wburst_alloc.err, aw_waiting[0].err);
+          wburst_b_mode: assert (fe_all_wburst_alloc.b_late == aw_waiting[0].b_late)
+            else $error("write burst B mode %0b, S_CTRL held %0b at its handshake",
+                        fe_all_wburst_alloc.b_late, aw_waiting[0].b_late);
+          void'(aw_waiting.pop_front());
+        end
+      end
+      if (fe_all_rburst_alloc.valid && ar_waiting.size() != 0) begin
+        rburst_err_rule: assert (fe_all_rburst_alloc.err == ar_waiting[0].err)
+          else $error("read burst err %0b, expected %0b from its handshake",
+                      fe_all_rburst_alloc.err, ar_waiting[0].err);
+        rburst_b_mode_clear: assert (!fe_all_rburst_alloc.b_late)
+          else $error("read burst passed on with a B mode");
+        void'(ar_waiting.pop_front());
+      end
+      if (axi_awvalid && axi_awready) begin
+        aw_waiting.push_back('{stream: axi_awuser[AXUSER_STREAM_LSB+:STREAM_W],
+                               err: !stream_normal(axi_awuser[AXUSER_STREAM_LSB+:STREAM_W])
+                                    || (cu_all_abort.valid
+                                        && cu_all_abort.stream == axi_awuser[AXUSER_STREAM_LSB+:STREAM_W]),
+                               b_late: late_of(axi_awuser[AXUSER_STREAM_LSB+:STREAM_W])});
+      end
+      if (axi_arvalid && axi_arready) begin
+        ar_waiting.push_back('{stream: axi_aruser[AXUSER_STREAM_LSB+:STREAM_W],
+                               err: !stream_normal(axi_aruser[AXUSER_STREAM_LSB+:STREAM_W])
+                                    || (cu_all_abort.valid
+                                        && cu_all_abort.stream == axi_aruser[AXUSER_STREAM_LSB+:STREAM_W]),
+                               b_late: 1'b0});
+      end
+    end
+  end
 
   // INTERNAL QUEUES
   aw_queue_no_overflow: assert property (@(posedge clk) disable iff (!rst_n)
@@ -306,9 +374,9 @@ module mkc_axi_frontend_checker
   rd_op_tag_rule: assert property (@(posedge clk) disable iff (!rst_n)
     fe_all_rd_alloc.valid |-> fe_all_rd_alloc.has_tag == !rd_untagged);
 
-  // AW BEFORE STRICT AR
-  // A strict AR is passed on no earlier than every AW handshaken before it or in its cycle,
-  // because the ordering engine takes its fence count from the write bursts passed on.
+  // AWS AHEAD OF AN AR
+  // The ordering engine takes the fence count from the write bursts passed on, so an AR must
+  // carry the number of AWs handshaken before it or in its cycle that are not yet passed on.
   longint unsigned aw_handshakes;
   longint unsigned wbursts_passed;
   longint unsigned ar_aw_counts [$];
@@ -332,10 +400,11 @@ module mkc_axi_frontend_checker
         rburst_after_handshake: assert (ar_aw_counts.size() != 0)
           else $error("read burst passed on without an AR handshake");
         if (ar_aw_counts.size() != 0) begin
-          if (!fe_all_rburst_alloc.relaxed && !fe_all_rburst_alloc.err) begin
-            strict_ar_after_aw: assert (wbursts_passed >= ar_aw_counts[0])
-              else $error("strict AR passed on before %0d earlier AWs", ar_aw_counts[0] - wbursts_passed);
-          end
+          rburst_aw_ahead: assert (longint'(fe_all_rburst_alloc.aw_ahead)
+                                   == ((ar_aw_counts[0] > wbursts_passed) ? ar_aw_counts[0] - wbursts_passed : 0))
+            else $error("AR passed on with %0d AWs ahead, %0d earlier AWs are still held",
+                        fe_all_rburst_alloc.aw_ahead,
+                        (ar_aw_counts[0] > wbursts_passed) ? ar_aw_counts[0] - wbursts_passed : 0);
           void'(ar_aw_counts.pop_front());
         end
       end
@@ -410,6 +479,7 @@ bind mkc_axi_frontend mkc_axi_frontend_checker #(
   .axi_arburst            (axi_arburst),
   .axi_aruser             (axi_aruser),
   .cu_all_stream_state    (cu_all_stream_state),
+  .rg_fe_b_late           (rg_fe_b_late),
   .cu_all_abort           (cu_all_abort),
   .wt_fe_burst_free_valid (wt_fe_burst_free_valid),
   .wt_fe_burst_free_idx   (wt_fe_burst_free_idx),

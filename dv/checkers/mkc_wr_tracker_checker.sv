@@ -11,7 +11,6 @@ module mkc_wr_tracker_checker
   input logic                       axi_bready,
   input logic [ID_W-1:0]            axi_bid,
   input logic [1:0]                 axi_bresp,
-  input logic [NUM_STREAMS-1:0]     rg_wt_b_late,
   input logic                       wt_fe_tag_free_valid,
   input mkc_idx_t                   wt_fe_tag_free_idx,
   input mkc_burst_alloc_t           fe_all_wburst_alloc,
@@ -100,12 +99,8 @@ module mkc_wr_tracker_checker
   record_t old_record;
   logic    old_finished;
 
-  always_comb begin
-    late_sampled = 1'b0;
-    if (int'(fe_all_wburst_alloc.stream) < int'(NUM_STREAMS)) begin
-      late_sampled = rg_wt_b_late[fe_all_wburst_alloc.stream];
-    end
-  end
+  // The front end samples the mode at the AW handshake, and its checker compares it there.
+  assign late_sampled = fe_all_wburst_alloc.b_late;
 
   assign op_same      = fe_all_wburst_alloc.valid & (fe_all_wburst_alloc.burst == fe_all_wr_alloc.burst);
   assign wlast_same   = fe_all_wburst_alloc.valid & (fe_all_wburst_alloc.burst == fe_wt_wline.burst);
@@ -364,7 +359,6 @@ bind mkc_wr_tracker mkc_wr_tracker_checker #(
   .axi_bready           (axi_bready),
   .axi_bid              (axi_bid),
   .axi_bresp            (axi_bresp),
-  .rg_wt_b_late         (rg_wt_b_late),
   .wt_fe_tag_free_valid (wt_fe_tag_free_valid),
   .wt_fe_tag_free_idx   (wt_fe_tag_free_idx),
   .fe_all_wburst_alloc  (fe_all_wburst_alloc),

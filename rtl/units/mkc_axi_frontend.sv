@@ -42,8 +42,9 @@ module mkc_axi_frontend
   input  logic [1:0]            axi_arburst,
   input  logic [AXUSER_W-1:0]   axi_aruser,
 
-  // STREAM STATE AND ABORT
+  // STREAM STATE, B MODE AND ABORT
   input  mkc_stream_state_e     cu_all_stream_state [NUM_STREAMS],
+  input  logic [NUM_STREAMS-1:0] rg_fe_b_late,
   input  mkc_abort_t            cu_all_abort,
 
   // WRITE BURSTS AND LINES
@@ -114,6 +115,17 @@ module mkc_axi_frontend
     return normal;
   endfunction
 
+  function automatic logic stream_late(mkc_stream_t stream, logic [NUM_STREAMS-1:0] late);
+    logic result;
+    result = 1'b0;
+    for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
+      if (stream == STREAM_W'(s)) begin
+        result = late[s];
+      end
+    end
+    return result;
+  endfunction
+
   // SKID BUFFERS
   mkc_fe_axi_addr_t aw_in;
   mkc_fe_axi_addr_t aw_out;
@@ -128,11 +140,22 @@ module mkc_axi_frontend
   logic             ar_valid;
   logic             ar_take;
 
+  // The stream state and the B mode are sampled in the handshake cycle and travel with the
+  // request, so a register write while it waits in the skid buffer does not change it.
+  mkc_stream_t aw_in_stream;
+  mkc_stream_t ar_in_stream;
+
+  assign aw_in_stream = axi_awuser[AXUSER_STREAM_LSB+:STREAM_W];
+  assign ar_in_stream = axi_aruser[AXUSER_STREAM_LSB+:STREAM_W];
+
   assign aw_in = '{id: axi_awid, addr: axi_awaddr, len: axi_awlen, size: axi_awsize,
-                   burst: axi_awburst, user: axi_awuser};
+                   burst: axi_awburst, user: axi_awuser,
+                   err: ~stream_normal(aw_in_stream, cu_all_stream_state),
+                   b_late: stream_late(aw_in_stream, rg_fe_b_late)};
   assign w_in  = '{data: axi_wdata, strb: axi_wstrb, poison: axi_wuser};
   assign ar_in = '{id: axi_arid, addr: axi_araddr, len: axi_arlen, size: axi_arsize,
-                   burst: axi_arburst, user: axi_aruser};
+                   burst: axi_arburst, user: axi_aruser,
+                   err: ~stream_normal(ar_in_stream, cu_all_stream_state), b_late: 1'b0};
 
   mkc_skid_buffer #(
     .WIDTH ($bits(mkc_fe_axi_addr_t))
@@ -173,6 +196,32 @@ module mkc_axi_frontend
     .out_data  (ar_out)
   );
 
+  // SKID BUFFER MARKS
+  // An abort of its stream while a request waits in its skid buffer marks it, and it is then
+  // passed on with err set, which has the effect of a mark on every op.
+  logic aw_marked;
+  logic ar_marked;
+
+  mkc_fe_input_marks u_aw_marks (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cu_all_abort (cu_all_abort),
+    .in_handshake (axi_awvalid & axi_awready),
+    .in_stream    (aw_in_stream),
+    .out_take     (aw_take),
+    .out_marked   (aw_marked)
+  );
+
+  mkc_fe_input_marks u_ar_marks (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cu_all_abort (cu_all_abort),
+    .in_handshake (axi_arvalid & axi_arready),
+    .in_stream    (ar_in_stream),
+    .out_take     (ar_take),
+    .out_marked   (ar_marked)
+  );
+
   // WRITE BURST ACCEPT
   mkc_stream_t   aw_stream;
   logic          aw_in_range;
@@ -182,7 +231,7 @@ module mkc_axi_frontend
 
   assign aw_stream   = aw_out.user[AXUSER_STREAM_LSB+:STREAM_W];
   assign aw_in_range = 32'(aw_stream) < NUM_STREAMS;
-  assign aw_err      = ~stream_normal(aw_stream, cu_all_stream_state);
+  assign aw_err      = aw_out.err | aw_marked;
   assign aw_take     = aw_valid & wt_fe_burst_free_valid & awq_ready;
   assign aw_burst    = mkc_fe_decode(aw_out.addr, aw_out.len, aw_out.size, aw_out.burst, aw_out.user,
                                LANE_BITS, wt_fe_burst_free_idx, aw_err);
@@ -196,6 +245,7 @@ module mkc_axi_frontend
     fe_all_wburst_alloc.relaxed = aw_out.user[AXUSER_RO_BIT];
     fe_all_wburst_alloc.nosnoop = aw_out.user[AXUSER_NS_BIT];
     fe_all_wburst_alloc.err     = aw_err;
+    fe_all_wburst_alloc.b_late  = aw_out.b_late;
   end
 
   // WRITE SPLITTER
@@ -378,11 +428,11 @@ module mkc_axi_frontend
 
   // AW AHEAD OF AR
   // The ordering engine counts a write burst for the read fences when it leaves the AW skid
-  // buffer, so a strict AR leaves its own skid buffer only once every AW handshaken before it,
-  // or in the same cycle, has left. Each AR in the skid buffer keeps the number of such AWs
-  // still held. Relaxed and error ARs need no count and do not wait.
+  // buffer. Each AR in its own skid buffer keeps the number of AWs handshaken before it, or in
+  // the same cycle, that are still held, and passes that number on with the burst so that the
+  // fence count includes them.
   localparam int unsigned SKID_ENTRIES = 2;
-  localparam int unsigned SKID_COUNT_W = 2;
+  localparam int unsigned SKID_COUNT_W = AW_AHEAD_W;
 
   typedef logic [SKID_COUNT_W-1:0] skid_count_t;
 
@@ -395,7 +445,6 @@ module mkc_axi_frontend
   skid_count_t ar_ahead_q [SKID_ENTRIES];      // older AWs still held, per AR, output first
   skid_count_t ar_ahead_aged [SKID_ENTRIES];
   skid_count_t ar_ahead_d [SKID_ENTRIES];
-  logic        ar_after_aw;
 
   assign aw_handshake = axi_awvalid & axi_awready;
   assign ar_handshake = axi_arvalid & axi_arready;
@@ -436,9 +485,6 @@ module mkc_axi_frontend
     end
   end
 
-  // An AW leaving in the same cycle is counted ahead of the AR by the ordering engine.
-  assign ar_after_aw = (ar_ahead_q[0] == '0) | ((ar_ahead_q[0] == skid_count_t'(1)) & aw_take);
-
   // READ BURST ACCEPT
   // An AR with a bad stream waits while an AW with a bad stream is pending,
   // because both would log on the one range error port.
@@ -449,10 +495,11 @@ module mkc_axi_frontend
 
   assign ar_stream   = ar_out.user[AXUSER_STREAM_LSB+:STREAM_W];
   assign ar_in_range = 32'(ar_stream) < NUM_STREAMS;
-  assign ar_err      = ~stream_normal(ar_stream, cu_all_stream_state);
-  assign ar_take     = ar_valid & rt_fe_burst_free_valid
-                     & (ar_out.user[AXUSER_RO_BIT] | ar_err | ar_after_aw)
-                     & (ar_in_range | aw_in_range | ~aw_valid);
+  assign ar_err      = ar_out.err | ar_marked;
+
+  logic unused_ar_b_late;  // a read carries no B mode
+  assign unused_ar_b_late = ar_out.b_late;
+  assign ar_take     = ar_valid & rt_fe_burst_free_valid & (ar_in_range | aw_in_range | ~aw_valid);
   assign ar_burst    = mkc_fe_decode(ar_out.addr, ar_out.len, ar_out.size, ar_out.burst, ar_out.user,
                                LANE_BITS, rt_fe_burst_free_idx, ar_err);
 
@@ -465,6 +512,7 @@ module mkc_axi_frontend
     fe_all_rburst_alloc.relaxed = ar_out.user[AXUSER_RO_BIT];
     fe_all_rburst_alloc.nosnoop = ar_out.user[AXUSER_NS_BIT];
     fe_all_rburst_alloc.err     = ar_err;
+    fe_all_rburst_alloc.aw_ahead = ar_ahead_aged[0];
   end
 
   // READ BURST STORE AND RELEASE QUEUE

@@ -6,7 +6,7 @@ package mkc_fe_pkg;
   localparam int unsigned BURST_BEAT_W = LEN_W + 1;  // beats of a burst, up to 256
   localparam int unsigned WRAP_LINES_W = 4;          // a wrap region spans up to 16 lines
 
-  // AXI address channel as it leaves the skid buffer
+  // AXI address channel in the skid buffer, with the stream checks of its handshake cycle
   typedef struct packed {
     mkc_axi_id_t         id;
     logic [ADDR_W-1:0]   addr;
@@ -14,6 +14,8 @@ package mkc_fe_pkg;
     logic [SIZE_W-1:0]   size;
     logic [1:0]          burst;
     logic [AXUSER_W-1:0] user;
+    logic                err;     // stream out of range or not NORMAL
+    logic                b_late;  // B mode of the stream, writes only
   } mkc_fe_axi_addr_t;
 
   // accepted burst, ready for the splitter

@@ -18,6 +18,7 @@ module mkc_oe_fence
   input  mkc_stream_t                rburst_stream,
   input  logic                       rburst_relaxed,
   input  logic                       rburst_err,
+  input  logic [AW_AHEAD_W-1:0]      rburst_aw_ahead,  // accepted AWs not yet passed on
 
   // WRITE STATE
   input  mkc_stream_t                wr_stream_q [NUM_WR_TRACKERS],
@@ -70,8 +71,9 @@ module mkc_oe_fence
     end
   end
 
-  // An AW accepted in the same cycle counts ahead of the AR.
-  assign read_target = wburst_accepted_q + count_t'(wburst_accept);
+  // An AW passed on in the same cycle counts ahead of the AR, and so do the AWs handshaken
+  // before the AR that the front end still holds.
+  assign read_target = wburst_accepted_q + count_t'(wburst_accept) + count_t'(rburst_aw_ahead);
 
   // STRICT FIFO
   // Entries between head and reached have seen their write bursts fully split, and entries

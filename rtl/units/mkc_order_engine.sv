@@ -83,8 +83,9 @@ module mkc_order_engine
   assign unused_fields = ^{fe_all_wburst_alloc.burst, fe_all_wburst_alloc.id,
                            fe_all_wburst_alloc.stream, fe_all_wburst_alloc.relaxed,
                            fe_all_wburst_alloc.nosnoop, fe_all_wburst_alloc.err,
+                           fe_all_wburst_alloc.b_late, fe_all_wburst_alloc.aw_ahead,
                            fe_all_wr_alloc.nosnoop, fe_all_wr_alloc.burst,
-                           fe_all_rburst_alloc.nosnoop,
+                           fe_all_rburst_alloc.nosnoop, fe_all_rburst_alloc.b_late,
                            fe_all_rd_alloc.nosnoop, fe_all_rd_alloc.burst, fe_all_rd_alloc.last,
                            fe_all_rd_alloc.first_row, fe_all_rd_alloc.beats_first,
                            fe_all_rd_alloc.beats_second};
@@ -176,6 +177,7 @@ module mkc_order_engine
     .rburst_stream  (fe_all_rburst_alloc.stream),
     .rburst_relaxed (fe_all_rburst_alloc.relaxed),
     .rburst_err     (fe_all_rburst_alloc.err),
+    .rburst_aw_ahead (fe_all_rburst_alloc.aw_ahead),
     .wr_stream_q   (wr_stream_q),
     .wr_live_q     (wr_live_q),
     .wr_picked_q   (picked_q),

@@ -443,6 +443,7 @@ module mkc_rt_burst_table
 
   logic unused_inputs;
   assign unused_inputs = ^{fe_all_rburst_alloc.nosnoop, fe_all_rburst_alloc.err,
+                           fe_all_rburst_alloc.b_late, fe_all_rburst_alloc.aw_ahead,
                            fe_all_rd_alloc.line_addr, fe_all_rd_alloc.stream,
                            fe_all_rd_alloc.nosnoop, fe_all_rd_alloc.first_row,
                            free_onehot};

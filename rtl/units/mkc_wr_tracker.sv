@@ -15,7 +15,6 @@ module mkc_wr_tracker
   output logic [1:0]                 axi_bresp,
 
   // CONFIGURATION
-  input  logic [NUM_STREAMS-1:0]     rg_wt_b_late,
 
   // FRONT END
   output logic                       wt_fe_burst_free_valid,
@@ -279,7 +278,6 @@ module mkc_wr_tracker
     .axi_bready   (axi_bready),
     .axi_bid      (axi_bid),
     .axi_bresp    (axi_bresp),
-    .rg_wt_b_late (rg_wt_b_late),
     .free_valid   (wt_fe_burst_free_valid),
     .free_idx     (wt_fe_burst_free_idx),
     .alloc_valid  (fe_all_wburst_alloc.valid),
@@ -287,6 +285,7 @@ module mkc_wr_tracker
     .alloc_id     (fe_all_wburst_alloc.id),
     .alloc_stream (fe_all_wburst_alloc.stream),
     .alloc_err    (fe_all_wburst_alloc.err),
+    .alloc_b_late (fe_all_wburst_alloc.b_late),
     .op_valid     (fe_all_wr_alloc.valid),
     .op_burst     (fe_all_wr_alloc.burst),
     .op_has_tag   (fe_all_wr_alloc.has_tag),
@@ -319,6 +318,7 @@ module mkc_wr_tracker
   logic unused_fields;
   assign unused_fields = ^{fe_all_wburst_alloc.relaxed,
                            fe_all_wburst_alloc.nosnoop,
+                           fe_all_wburst_alloc.aw_ahead,
                            fe_all_wr_alloc.line_addr,
                            fp_all_rx_req.slice,
                            fp_all_rx_rsp.slice};

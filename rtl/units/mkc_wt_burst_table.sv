@@ -14,9 +14,6 @@ module mkc_wt_burst_table
   output logic [ID_W-1:0]        axi_bid,
   output logic [1:0]             axi_bresp,
 
-  // CONFIGURATION
-  input  logic [NUM_STREAMS-1:0] rg_wt_b_late,
-
   // FRONT END
   output logic                   free_valid,
   output mkc_idx_t               free_idx,
@@ -25,6 +22,7 @@ module mkc_wt_burst_table
   input  mkc_axi_id_t            alloc_id,
   input  mkc_stream_t            alloc_stream,
   input  logic                   alloc_err,
+  input  logic                   alloc_b_late,   // sampled by fe at the AW handshake
   input  logic                   op_valid,
   input  mkc_idx_t               op_burst,
   input  logic                   op_has_tag,
@@ -101,14 +99,7 @@ module mkc_wt_burst_table
   assign free_idx   = mkc_idx_t'(free_index);
 
   // MODE AT ACCEPTANCE
-  always_comb begin
-    late_sampled = 1'b0;
-    for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
-      if (alloc_stream == mkc_stream_t'(s)) begin
-        late_sampled = rg_wt_b_late[s];
-      end
-    end
-  end
+  assign late_sampled = alloc_b_late;
 
   // ID CAM
   // Entries whose B goes out this cycle are ignored, so a new burst never waits on them.

@@ -50,6 +50,7 @@ module tb_frontend;
   logic [1:0]            axi_arburst;
   logic [AXUSER_W-1:0]   axi_aruser;
   mkc_stream_state_e     cu_all_stream_state [NUM_STREAMS];
+  logic [NUM_STREAMS-1:0] rg_fe_b_late;
   mkc_abort_t            cu_all_abort;
   logic                  wt_fe_burst_free_valid;
   mkc_idx_t              wt_fe_burst_free_idx;
@@ -107,6 +108,7 @@ module tb_frontend;
     .axi_arburst            (axi_arburst),
     .axi_aruser             (axi_aruser),
     .cu_all_stream_state    (cu_all_stream_state),
+    .rg_fe_b_late           (rg_fe_b_late),
     .cu_all_abort           (cu_all_abort),
     .wt_fe_burst_free_valid (wt_fe_burst_free_valid),
     .wt_fe_burst_free_idx   (wt_fe_burst_free_idx),
@@ -179,6 +181,7 @@ module tb_frontend;
     bit               marked;
     bit               release_err;
     bit               range_error;
+    bit               b_late;
     longint           mark_cycle;
   endclass
 
@@ -276,6 +279,20 @@ module tb_frontend;
   int unsigned   rows_read;
   int unsigned   abort_at_accept;
   int unsigned   abort_at_issue;
+
+  // flips applied by the injection hook in the RAM, waiting for the read of their row
+  typedef struct {
+    int unsigned address;
+    int          chunk;
+    int unsigned flips;
+  } hook_flip_t;
+
+  hook_flip_t    hook_armed [$];
+  hook_flip_t    hook_landed [$];
+  int unsigned   hook_seen;
+  int unsigned   hook_reads;
+  int unsigned   hook_sec;
+  int unsigned   hook_ded;
 
   function automatic int unsigned rnd(int unsigned low, int unsigned high);
     return low + ($urandom % (high - low + 1));
@@ -554,9 +571,17 @@ module tb_frontend;
     for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
       cu_all_stream_state[s] <= STREAM_NORMAL;
     end
+    rg_fe_b_late <= '0;
   endtask
 
   // MONITOR
+  function automatic void sample_at_handshake(burst_rec b);
+    b.range_error = 32'(b.stream) >= NUM_STREAMS;
+    b.err         = b.range_error || cu_all_stream_state[b.stream] != STREAM_NORMAL
+                 || (cu_all_abort.valid && cu_all_abort.stream == b.stream);
+    b.b_late      = b.is_write && !b.range_error && rg_fe_b_late[b.stream];
+  endfunction
+
   // Runs at each rising edge on the values of the cycle that just ended.
   task automatic monitor();
     burst_rec b;
@@ -575,9 +600,20 @@ module tb_frontend;
         fail("AW and AR presented in cycle 1 after reset were not accepted in cycle 1");
       end
     end
+    // The stream state and the B mode count at the handshake, and an abort of the stream
+    // from then until the burst is passed on marks it as err.
+    if (cu_all_abort.valid) begin
+      foreach (aw_sent[i]) begin
+        if (aw_sent[i].stream == cu_all_abort.stream) aw_sent[i].err = 1'b1;
+      end
+      foreach (ar_sent[i]) begin
+        if (ar_sent[i].stream == cu_all_abort.stream) ar_sent[i].err = 1'b1;
+      end
+    end
     if (axi_awvalid && axi_awready) begin
       b = wr_bursts[aw_index];
       b.aw_cycle = cycle;
+      sample_at_handshake(b);
       aw_sent.push_back(b);
       aw_index++;
     end
@@ -596,7 +632,9 @@ module tb_frontend;
       end
     end
     if (axi_arvalid && axi_arready) begin
-      ar_sent.push_back(rd_bursts[ar_index]);
+      b = rd_bursts[ar_index];
+      sample_at_handshake(b);
+      ar_sent.push_back(b);
       ar_index++;
     end
 
@@ -629,8 +667,6 @@ module tb_frontend;
       end else begin
         b = aw_sent.pop_front();
         b.index       = fe_all_wburst_alloc.burst;
-        b.range_error = 32'(b.stream) >= NUM_STREAMS;
-        b.err         = b.range_error || cu_all_stream_state[b.stream] != STREAM_NORMAL;
         b.marked      = b.err || (cu_all_abort.valid && cu_all_abort.stream == b.stream);
         abort_at_accept += (!b.err && b.marked) ? 1 : 0;
         if (!wt_fe_burst_free_valid || fe_all_wburst_alloc.burst != wt_fe_burst_free_idx) begin
@@ -638,9 +674,9 @@ module tb_frontend;
         end
         if (fe_all_wburst_alloc.id != b.id || fe_all_wburst_alloc.stream != b.stream
             || fe_all_wburst_alloc.relaxed != b.relaxed || fe_all_wburst_alloc.nosnoop != b.nosnoop
-            || fe_all_wburst_alloc.err != b.err) begin
-          fail($sformatf("write burst %0d accept fields differ (err %0d expected %0d)", b.number,
-                         fe_all_wburst_alloc.err, b.err));
+            || fe_all_wburst_alloc.err != b.err || fe_all_wburst_alloc.b_late != b.b_late) begin
+          fail($sformatf("write burst %0d accept fields differ (err %0d expected %0d, B mode %0d expected %0d)",
+                         b.number, fe_all_wburst_alloc.err, b.err, fe_all_wburst_alloc.b_late, b.b_late));
         end
         pool_busy[POOL_WBURST][b.index] = 1'b1;
         wr_split.push_back(b);
@@ -658,8 +694,6 @@ module tb_frontend;
       end else begin
         b = ar_sent.pop_front();
         b.index       = fe_all_rburst_alloc.burst;
-        b.range_error = 32'(b.stream) >= NUM_STREAMS;
-        b.err         = b.range_error || cu_all_stream_state[b.stream] != STREAM_NORMAL;
         b.marked      = b.err || (cu_all_abort.valid && cu_all_abort.stream == b.stream);
         abort_at_accept += (!b.err && b.marked) ? 1 : 0;
         if (!rt_fe_burst_free_valid || fe_all_rburst_alloc.burst != rt_fe_burst_free_idx) begin
@@ -667,7 +701,7 @@ module tb_frontend;
         end
         if (fe_all_rburst_alloc.id != b.id || fe_all_rburst_alloc.stream != b.stream
             || fe_all_rburst_alloc.relaxed != b.relaxed || fe_all_rburst_alloc.nosnoop != b.nosnoop
-            || fe_all_rburst_alloc.err != b.err) begin
+            || fe_all_rburst_alloc.err != b.err || fe_all_rburst_alloc.b_late) begin
           fail($sformatf("read burst %0d accept fields differ", b.number));
         end
         pool_busy[POOL_RBURST][b.index] = 1'b1;
@@ -925,12 +959,50 @@ module tb_frontend;
     if (ded != '0) begin
       ded_seen++;
     end
+    if (read.flip_chunk >= 0 && enabled[read.flip_chunk]) begin
+      hook_sec += (sec && read.flips == 1) ? 1 : 0;
+      hook_ded += (ded != '0 && read.flips == 2) ? 1 : 0;
+    end
     op.rows_checked++;
     rows_read++;
     if (op.rows_checked == ROWS) begin
       schedule_free(POOL_WTAG, op.tag, rnd(1, free_delay + 1));
     end
   endtask
+
+  // INJECTION HOOK
+  // Arms one flip through the hook on the next write of the given row of any tag, then sends a
+  // full line write. The read of that row must see the single- or double-bit error.
+  task automatic hook_case(int unsigned row, int chunk, int unsigned flips, bit check_bits);
+    logic [WORD_W-1:0] mask;
+    int unsigned       bit_a;
+    int unsigned       bit_b;
+    bit_a = check_bits ? rnd(64, 71) : rnd(0, 63);
+    bit_b = (bit_a + rnd(1, 71)) % 72;
+    mask  = '0;
+    mask[chunk_bit(chunk, bit_a)] = 1'b1;
+    if (flips == 2) begin
+      mask[chunk_bit(chunk, bit_b)] = 1'b1;
+    end
+    dut.u_wbuf.u_ram.u_ram_inject.arm(-1, int'(row), ROWS, mask);
+    hook_armed.push_back('{address: 0, chunk: chunk, flips: flips});
+    wr_bursts.push_back(make_burst(1'b1, 1));
+    wait_done("injection hook", 2000);
+  endtask
+
+  function automatic void hook_collect();
+    if (dut.u_wbuf.u_ram.u_ram_inject.injected != hook_seen) begin
+      hook_flip_t flip;
+      hook_seen++;
+      if (hook_armed.size() == 0) begin
+        fail("injection hook fired without being armed");
+        return;
+      end
+      flip         = hook_armed.pop_front();
+      flip.address = dut.u_wbuf.u_ram.u_ram_inject.last_address;
+      hook_landed.push_back(flip);
+    end
+  endfunction
 
   // DRIVERS
   // Run after the monitor and set the inputs of the next cycle.
@@ -1038,6 +1110,9 @@ module tb_frontend;
       end else if (chance(state_rate)) begin
         cu_all_stream_state[s] <= chance(70) ? STREAM_NORMAL : chance(50) ? STREAM_CONTAINED : STREAM_DRAINING;
       end
+      if (chance(5)) begin
+        rg_fe_b_late[s] <= ~rg_fe_b_late[s];
+      end
     end
     // Most aborts aim at the stream of a burst near acceptance or split, some
     // in runs of consecutive cycles, so that an abort often meets an accept or
@@ -1079,7 +1154,16 @@ module tb_frontend;
       read.op         = entry.op;
       read.flip_chunk = -1;
       read.flips      = 0;
-      if (chance(inject_rate)) begin
+      foreach (hook_landed[i]) begin
+        if (hook_landed[i].address == read.tag * ROWS + read.row) begin
+          read.flip_chunk = hook_landed[i].chunk;
+          read.flips      = hook_landed[i].flips;
+          hook_reads++;
+          hook_landed.delete(i);
+          break;
+        end
+      end
+      if (read.flip_chunk < 0 && chance(inject_rate)) begin
         read.flip_chunk = int'(rnd(0, POISON_W - 1));
         read.flips      = chance(60) ? 1 : 2;
         address = read.tag * ROWS + read.row;
@@ -1214,6 +1298,7 @@ module tb_frontend;
       check_cycle_one = 1'b0;
     end else begin
       cycle++;
+      hook_collect();
       monitor();
       if (in_reset) begin
         in_reset        = 1'b0;
@@ -1278,6 +1363,28 @@ module tb_frontend;
     end
     if (NUM_RD_TRACKERS >= 32 && rd_rate_measured < 0.95) begin
       fail($sformatf("read splitter gave %0.3f ops per cycle, below 0.95", rd_rate_measured));
+    end
+
+    // error injection hook, one and two bits in data and check bits of each row
+    hook_sec   = 0;
+    hook_ded   = 0;
+    hook_reads = 0;
+    for (int unsigned row = 0; row < ROWS; row++) begin
+      for (int unsigned flips = 1; flips <= 2; flips++) begin
+        for (int unsigned check_bits = 0; check_bits < 2; check_bits++) begin
+          hook_case(row, int'(rnd(0, POISON_W - 1)), flips, check_bits[0]);
+        end
+      end
+    end
+    $display("RESULT injection_hook flips %0d reads %0d sec %0d ded %0d", hook_seen, hook_reads, hook_sec,
+             hook_ded);
+    if (hook_seen != 4 * ROWS || hook_reads != 4 * ROWS || hook_armed.size() != 0
+        || hook_landed.size() != 0) begin
+      fail($sformatf("injection hook: %0d flips applied and %0d read back, expected %0d", hook_seen,
+                     hook_reads, 4 * ROWS));
+    end
+    if (hook_sec == 0 || hook_ded == 0) begin
+      fail("injection hook: no single-bit or no double-bit error seen in a strobed chunk");
     end
 
     // random traffic in four knob settings
