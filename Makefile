@@ -5,6 +5,9 @@ TOP     := mkc_iocu
 RTL_F   := rtl/mkc_iocu.f
 CONFIGS := default small large mixed
 WAIVERS := rtl/lint/verilator_waivers.vlt
+# Verible layout check of every RTL file, off until the whole tree has been formatted.
+FORMAT_FLAGS := .verible-format.flags
+FORMAT_CHECK ?= 0
 
 .PHONY: all lint test elab model formal mutants synth clean
 
@@ -27,7 +30,16 @@ lint:
 	  else \
 	    echo "FAIL lint_slang_$$config"; grep -E '(warning|error)' $(BUILD)/lint/slang.$$config.log | head -20; status=1; \
 	  fi; \
-	done; exit $$status
+	done; \
+	if [ "$(FORMAT_CHECK)" = 1 ]; then \
+	  for file in $$(find rtl -name '*.sv' | sort); do \
+	    if verible-verilog-format --flagfile=$(FORMAT_FLAGS) --verify $$file > /dev/null 2>&1; then \
+	      echo "PASS format_$$(basename $$file .sv)"; \
+	    else \
+	      echo "FAIL format_$$(basename $$file .sv)"; status=1; \
+	    fi; \
+	  done; \
+	fi; exit $$status
 
 # TEST
 test:
