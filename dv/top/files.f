@@ -1,6 +1,8 @@
 -f rtl/mkc_iocu.f
 +incdir+dv/top
 dv/checkers/mkc_axi_frontend_checker.sv
+dv/checkers/mkc_ram_inject.sv
+dv/checkers/mkc_read_probe.sv
 dv/checkers/mkc_containment_checker.sv
 dv/checkers/mkc_fabric_port_checker.sv
 dv/checkers/mkc_fifo_checker.sv
