@@ -198,12 +198,15 @@ unblocked and has taken its W data.
 Read fences
 -----------
 
-A strict read burst that is not ``err`` records, on ``fe_all_rburst_alloc``,
-the count of write bursts accepted so far (an AW in the same cycle included).
-It waits in an in-order FIFO until the count of fully split write bursts
-reaches that number. It then snapshots its fence vector (live writes of its
-stream that neither hold an OK completion nor have been picked) into the fence
-queue of ``FENCE_DEPTH`` (16) entries. Bits clear when the write gets an OK
+The engine counts accepted and fully split write bursts per stream. A strict
+read burst that is not ``err`` records, on ``fe_all_rburst_alloc``, the count
+of write bursts of its stream accepted so far (an AW in the same cycle
+included) plus ``aw_ahead``, the AWs of its stream handshaken no later than the
+AR that the front end still holds in its AW skid buffer. It waits in an
+in-order FIFO until the count of fully split write bursts of its stream reaches
+that number, so bursts of other streams never hold it. It then snapshots its
+fence vector (live writes of its stream that neither hold an OK completion nor
+have been picked) into the fence queue of ``FENCE_DEPTH`` (32) entries. Bits clear when the write gets an OK
 completion or retires, and never on an error completion. An entry with a clear
 vector whose stream is not held is released.
 
@@ -221,9 +224,14 @@ for its predecessor's release, and a relaxed or ``err`` burst whose
 predecessor is on the fence path joins the strict FIFO with an empty fence
 instead of the relaxed FIFO.
 
-The write-burst count for a fence is taken when the AW leaves the front end's
-input buffer, so a strict AR leaves its own input buffer only after every AW
-handshaken in the same cycle or earlier has left the AW buffer.
+The write-burst counts are kept where the AW leaves the front end's skid
+buffer. Each AR in its own skid buffer counts the older AWs still held there,
+so an AR never waits in its input buffer for the AW channel to drain.
+
+A strict burst stays in the fence queue for about the write latency of its
+stream. With short read bursts offered at the full line rate, 16 entries
+limited strict reads to about 0.6 lines per cycle, which is why the queue has
+32 entries.
 
 Abort
 -----

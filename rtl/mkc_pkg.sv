@@ -26,7 +26,7 @@ package mkc_pkg;
   localparam int unsigned TICK_SHIFT    = 8;   // one timeout tick is 256 cycles
   localparam int unsigned ERR_COUNT_W   = 16;
   localparam int unsigned COUNTER_W     = 32;
-  localparam int unsigned FENCE_DEPTH   = 16;  // strict read bursts waiting on writes
+  localparam int unsigned FENCE_DEPTH   = 32;  // strict read bursts waiting on writes
   localparam int unsigned AW_AHEAD_W    = 2;   // AWs an AR can find in the two-entry AW skid buffer
   localparam int unsigned WBUF_RD_LAT   = 3;   // write buffer read request to decoded data
   localparam int unsigned APB_ADDR_W    = 12;

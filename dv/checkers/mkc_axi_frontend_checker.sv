@@ -121,10 +121,13 @@ module mkc_axi_frontend_checker
   // The stream state and the B mode count in the handshake cycle. An abort of the stream from
   // that cycle until the burst is passed on marks it, which it reports as err.
   typedef struct {
-    mkc_stream_t stream;
-    logic        err;
-    logic        b_late;
+    mkc_stream_t     stream;
+    logic            err;
+    logic            b_late;
+    longint unsigned aws;     // AW handshakes so far, this cycle included
   } handshake_t;
+
+  longint unsigned aw_count;
 
   handshake_t aw_waiting [$];
   handshake_t ar_waiting [$];
@@ -142,6 +145,7 @@ module mkc_axi_frontend_checker
     if (!rst_n) begin
       aw_waiting.delete();
       ar_waiting.delete();
+      aw_count = 0;
     end else begin
       if (cu_all_abort.valid) begin
         foreach (aw_waiting[k]) begin
@@ -164,7 +168,23 @@ module mkc_axi_frontend_checker
           void'(aw_waiting.pop_front());
         end
       end
+      // The fence count of the ordering engine covers the AWs passed on, so an AR carries the
+      // number of AWs of its stream handshaken before it or in its cycle that are still held.
+      if (fe_all_rburst_alloc.valid) begin
+        rburst_after_handshake: assert (ar_waiting.size() != 0)
+          else $error("read burst passed on without an AR handshake");
+      end
       if (fe_all_rburst_alloc.valid && ar_waiting.size() != 0) begin
+        int unsigned ahead;
+        ahead = 0;
+        foreach (aw_waiting[k]) begin
+          if (aw_waiting[k].aws <= ar_waiting[0].aws && aw_waiting[k].stream == ar_waiting[0].stream) begin
+            ahead++;
+          end
+        end
+        rburst_aw_ahead: assert (int'(fe_all_rburst_alloc.aw_ahead) == ahead)
+          else $error("AR passed on with %0d AWs of its stream ahead, %0d are still held",
+                      fe_all_rburst_alloc.aw_ahead, ahead);
         rburst_err_rule: assert (fe_all_rburst_alloc.err == ar_waiting[0].err)
           else $error("read burst err %0b, expected %0b from its handshake",
                       fe_all_rburst_alloc.err, ar_waiting[0].err);
@@ -173,14 +193,15 @@ module mkc_axi_frontend_checker
         void'(ar_waiting.pop_front());
       end
       if (axi_awvalid && axi_awready) begin
-        aw_waiting.push_back('{stream: axi_awuser[AXUSER_STREAM_LSB+:STREAM_W],
+        aw_count++;
+        aw_waiting.push_back('{aws: aw_count, stream: axi_awuser[AXUSER_STREAM_LSB+:STREAM_W],
                                err: !stream_normal(axi_awuser[AXUSER_STREAM_LSB+:STREAM_W])
                                     || (cu_all_abort.valid
                                         && cu_all_abort.stream == axi_awuser[AXUSER_STREAM_LSB+:STREAM_W]),
                                b_late: late_of(axi_awuser[AXUSER_STREAM_LSB+:STREAM_W])});
       end
       if (axi_arvalid && axi_arready) begin
-        ar_waiting.push_back('{stream: axi_aruser[AXUSER_STREAM_LSB+:STREAM_W],
+        ar_waiting.push_back('{aws: aw_count, stream: axi_aruser[AXUSER_STREAM_LSB+:STREAM_W],
                                err: !stream_normal(axi_aruser[AXUSER_STREAM_LSB+:STREAM_W])
                                     || (cu_all_abort.valid
                                         && cu_all_abort.stream == axi_aruser[AXUSER_STREAM_LSB+:STREAM_W]),
@@ -373,43 +394,6 @@ module mkc_axi_frontend_checker
     fe_all_rd_alloc.valid |-> release_head_q != release_tail_q && fe_all_rd_alloc.burst == release_head);
   rd_op_tag_rule: assert property (@(posedge clk) disable iff (!rst_n)
     fe_all_rd_alloc.valid |-> fe_all_rd_alloc.has_tag == !rd_untagged);
-
-  // AWS AHEAD OF AN AR
-  // The ordering engine takes the fence count from the write bursts passed on, so an AR must
-  // carry the number of AWs handshaken before it or in its cycle that are not yet passed on.
-  longint unsigned aw_handshakes;
-  longint unsigned wbursts_passed;
-  longint unsigned ar_aw_counts [$];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aw_handshakes  = 0;
-      wbursts_passed = 0;
-      ar_aw_counts.delete();
-    end else begin
-      if (axi_awvalid && axi_awready) begin
-        aw_handshakes++;
-      end
-      if (axi_arvalid && axi_arready) begin
-        ar_aw_counts.push_back(aw_handshakes);
-      end
-      if (fe_all_wburst_alloc.valid) begin
-        wbursts_passed++;
-      end
-      if (fe_all_rburst_alloc.valid) begin
-        rburst_after_handshake: assert (ar_aw_counts.size() != 0)
-          else $error("read burst passed on without an AR handshake");
-        if (ar_aw_counts.size() != 0) begin
-          rburst_aw_ahead: assert (longint'(fe_all_rburst_alloc.aw_ahead)
-                                   == ((ar_aw_counts[0] > wbursts_passed) ? ar_aw_counts[0] - wbursts_passed : 0))
-            else $error("AR passed on with %0d AWs ahead, %0d earlier AWs are still held",
-                        fe_all_rburst_alloc.aw_ahead,
-                        (ar_aw_counts[0] > wbursts_passed) ? ar_aw_counts[0] - wbursts_passed : 0);
-          void'(ar_aw_counts.pop_front());
-        end
-      end
-    end
-  end
 
   // WLAST AGAINST AWLEN
   // Kept as queues because W beats can run ahead of their AW.

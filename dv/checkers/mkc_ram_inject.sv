@@ -83,6 +83,8 @@ module mkc_ram_inject #(
   end
 
 `ifndef MKC_ASAP7_MACROS
+  // The flip is a second writer of the storage, on the other clock edge.
+  /* verilator lint_off MULTIDRIVEN */
   always @(negedge clk) begin
     if (pending) begin
       pending = 1'b0;
@@ -91,6 +93,7 @@ module mkc_ram_inject #(
       g_behavioral.memory_q[pending_address] <= g_behavioral.memory_q[pending_address] ^ pending_mask;
     end
   end
+  /* verilator lint_on MULTIDRIVEN */
 `endif
 
 endmodule

@@ -199,8 +199,12 @@ module mkc_axi_frontend
   // SKID BUFFER MARKS
   // An abort of its stream while a request waits in its skid buffer marks it, and it is then
   // passed on with err set, which has the effect of a mark on every op.
-  logic aw_marked;
-  logic ar_marked;
+  logic        aw_marked;
+  logic        ar_marked;
+  mkc_stream_t aw_held_stream [2];
+  /* verilator lint_off UNUSEDSIGNAL */  // AR streams are taken from the skid buffer output
+  mkc_stream_t ar_held_stream [2];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   mkc_fe_input_marks u_aw_marks (
     .clk          (clk),
@@ -209,7 +213,8 @@ module mkc_axi_frontend
     .in_handshake (axi_awvalid & axi_awready),
     .in_stream    (aw_in_stream),
     .out_take     (aw_take),
-    .out_marked   (aw_marked)
+    .out_marked   (aw_marked),
+    .held_stream  (aw_held_stream)
   );
 
   mkc_fe_input_marks u_ar_marks (
@@ -219,7 +224,8 @@ module mkc_axi_frontend
     .in_handshake (axi_arvalid & axi_arready),
     .in_stream    (ar_in_stream),
     .out_take     (ar_take),
-    .out_marked   (ar_marked)
+    .out_marked   (ar_marked),
+    .held_stream  (ar_held_stream)
   );
 
   // WRITE BURST ACCEPT
@@ -427,10 +433,11 @@ module mkc_axi_frontend
   );
 
   // AW AHEAD OF AR
-  // The ordering engine counts a write burst for the read fences when it leaves the AW skid
-  // buffer. Each AR in its own skid buffer keeps the number of AWs handshaken before it, or in
-  // the same cycle, that are still held, and passes that number on with the burst so that the
-  // fence count includes them.
+  // The ordering engine counts the write bursts of each stream for the read fences when they
+  // leave the AW skid buffer. Each AR in its own skid buffer keeps the number of AWs handshaken
+  // before it, or in the same cycle, that are still held. When the AR leaves, those are the
+  // oldest AWs held after this cycle, and the ones of its stream are passed on with the burst
+  // so that the fence count includes them.
   localparam int unsigned SKID_ENTRIES = 2;
   localparam int unsigned SKID_COUNT_W = AW_AHEAD_W;
 
@@ -496,23 +503,38 @@ module mkc_axi_frontend
   assign ar_stream   = ar_out.user[AXUSER_STREAM_LSB+:STREAM_W];
   assign ar_in_range = 32'(ar_stream) < NUM_STREAMS;
   assign ar_err      = ar_out.err | ar_marked;
-
-  logic unused_ar_b_late;  // a read carries no B mode
-  assign unused_ar_b_late = ar_out.b_late;
   assign ar_take     = ar_valid & rt_fe_burst_free_valid & (ar_in_range | aw_in_range | ~aw_valid);
   assign ar_burst    = mkc_fe_decode(ar_out.addr, ar_out.len, ar_out.size, ar_out.burst, ar_out.user,
                                LANE_BITS, rt_fe_burst_free_idx, ar_err);
 
+  logic unused_ar_b_late;  // a read carries no B mode
+  assign unused_ar_b_late = ar_out.b_late;
+
+  // AWs of the same stream still ahead
+  mkc_stream_t ahead_stream [SKID_ENTRIES];
+  skid_count_t ar_ahead_same;
+
   always_comb begin
-    fe_all_rburst_alloc         = '0;
-    fe_all_rburst_alloc.valid   = ar_take;
-    fe_all_rburst_alloc.burst   = rt_fe_burst_free_idx;
-    fe_all_rburst_alloc.id      = ar_out.id;
-    fe_all_rburst_alloc.stream  = ar_stream;
-    fe_all_rburst_alloc.relaxed = ar_out.user[AXUSER_RO_BIT];
-    fe_all_rburst_alloc.nosnoop = ar_out.user[AXUSER_NS_BIT];
-    fe_all_rburst_alloc.err     = ar_err;
-    fe_all_rburst_alloc.aw_ahead = ar_ahead_aged[0];
+    ahead_stream[0] = aw_take ? aw_held_stream[1] : aw_held_stream[0];
+    ahead_stream[1] = aw_held_stream[1];
+    ar_ahead_same   = '0;
+    for (int unsigned k = 0; k < SKID_ENTRIES; k++) begin
+      if ((skid_count_t'(k) < ar_ahead_aged[0]) && (ahead_stream[k] == ar_stream)) begin
+        ar_ahead_same = ar_ahead_same + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    fe_all_rburst_alloc          = '0;
+    fe_all_rburst_alloc.valid    = ar_take;
+    fe_all_rburst_alloc.burst    = rt_fe_burst_free_idx;
+    fe_all_rburst_alloc.id       = ar_out.id;
+    fe_all_rburst_alloc.stream   = ar_stream;
+    fe_all_rburst_alloc.relaxed  = ar_out.user[AXUSER_RO_BIT];
+    fe_all_rburst_alloc.nosnoop  = ar_out.user[AXUSER_NS_BIT];
+    fe_all_rburst_alloc.err      = ar_err;
+    fe_all_rburst_alloc.aw_ahead = ar_ahead_same;
   end
 
   // READ BURST STORE AND RELEASE QUEUE

@@ -12,7 +12,8 @@ module mkc_fe_input_marks
   input  logic        in_handshake,
   input  mkc_stream_t in_stream,
   input  logic        out_take,
-  output logic        out_marked       // abort of this cycle included
+  output logic        out_marked,      // abort of this cycle included
+  output mkc_stream_t held_stream [2]  // streams of the held requests, output first
 );
 
   localparam int unsigned ENTRIES = 2;
@@ -69,6 +70,7 @@ module mkc_fe_input_marks
     end
   end
 
-  assign out_marked = marked_aged[0];
+  assign out_marked  = marked_aged[0];
+  assign held_stream = stream_q;
 
 endmodule

@@ -11,14 +11,16 @@ module mkc_oe_fence
 
   // ALLOCATION
   input  logic                       wburst_accept,
+  input  mkc_stream_t                wburst_accept_stream,
   input  logic                       wburst_split,  // last line op of a write burst
+  input  mkc_stream_t                wburst_split_stream,
   input  logic                       rburst_valid,
   input  mkc_idx_t                   rburst_burst,
   input  mkc_axi_id_t                rburst_id,
   input  mkc_stream_t                rburst_stream,
   input  logic                       rburst_relaxed,
   input  logic                       rburst_err,
-  input  logic [AW_AHEAD_W-1:0]      rburst_aw_ahead,  // accepted AWs not yet passed on
+  input  logic [AW_AHEAD_W-1:0]      rburst_aw_ahead,  // AWs of its stream not yet passed on
 
   // WRITE STATE
   input  mkc_stream_t                wr_stream_q [NUM_WR_TRACKERS],
@@ -40,9 +42,9 @@ module mkc_oe_fence
   localparam int unsigned PTR_W   = (NR > 1) ? $clog2(NR) : 1;
   localparam int unsigned LEVEL_W = $clog2(NR + 1);
 
-  // Outstanding write bursts never exceed NUM_WR_TRACKERS, and the reached pointer visits
-  // an entry at most NUM_RD_TRACKERS cycles after its count is reached, so two more bits
-  // than a tracker index keep every compare inside half the counter range.
+  // Outstanding write bursts of a stream never exceed NUM_WR_TRACKERS, and the reached
+  // pointer visits an entry at most NUM_RD_TRACKERS cycles after its count is reached, so two
+  // more bits than a tracker index keep every compare inside half the counter range.
   localparam int unsigned COUNT_W = IDX_W + 2;
 
   typedef logic [COUNT_W-1:0] count_t;
@@ -53,27 +55,42 @@ module mkc_oe_fence
   } relaxed_entry_t;
 
   // WRITE BURST COUNTS
-  count_t wburst_accepted_q;
-  count_t wburst_split_q;
+  // One pair of counters per stream, so a read never waits for the split of another stream's
+  // bursts. Bursts with a stream out of range are not counted, since no fenced read has one.
+  count_t wburst_accepted_q [NUM_STREAMS];
+  count_t wburst_split_q [NUM_STREAMS];
   count_t read_target;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wburst_accepted_q <= '0;
-      wburst_split_q    <= '0;
-    end else begin
-      if (wburst_accept) begin
-        wburst_accepted_q <= wburst_accepted_q + 1'b1;
+      for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
+        wburst_accepted_q[s] <= '0;
+        wburst_split_q[s]    <= '0;
       end
-      if (wburst_split) begin
-        wburst_split_q <= wburst_split_q + 1'b1;
+    end else begin
+      for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
+        if (wburst_accept && (wburst_accept_stream == STREAM_W'(s))) begin
+          wburst_accepted_q[s] <= wburst_accepted_q[s] + 1'b1;
+        end
+        if (wburst_split && (wburst_split_stream == STREAM_W'(s))) begin
+          wburst_split_q[s] <= wburst_split_q[s] + 1'b1;
+        end
       end
     end
   end
 
-  // An AW passed on in the same cycle counts ahead of the AR, and so do the AWs handshaken
-  // before the AR that the front end still holds.
-  assign read_target = wburst_accepted_q + count_t'(wburst_accept) + count_t'(rburst_aw_ahead);
+  // An AW of the stream passed on in the same cycle counts ahead of the AR, and so do the AWs
+  // of the stream handshaken before the AR that the front end still holds.
+  always_comb begin
+    read_target = '0;
+    for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
+      if (rburst_stream == STREAM_W'(s)) begin
+        read_target = wburst_accepted_q[s]
+                    + count_t'(wburst_accept && (wburst_accept_stream == rburst_stream))
+                    + count_t'(rburst_aw_ahead);
+      end
+    end
+  end
 
   // STRICT FIFO
   // Entries between head and reached have seen their write bursts fully split, and entries
@@ -96,6 +113,7 @@ module mkc_oe_fence
   logic [NR-1:0]      strict_unfenced_q;
   logic [NR-1:0]      strict_err_q;
   count_t             reach_distance;
+  count_t             reached_split;
   logic               head_err;
   logic               fence_insert_ready;
 
@@ -106,7 +124,16 @@ module mkc_oe_fence
   assign unfenced    = rburst_relaxed | rburst_err;
   assign strict_push = rburst_valid & (~unfenced | divert);
 
-  assign reach_distance = wburst_split_q - strict_target_q[reached_q];
+  always_comb begin
+    reached_split = '0;
+    for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
+      if (strict_stream_q[reached_q] == STREAM_W'(s)) begin
+        reached_split = wburst_split_q[s];
+      end
+    end
+  end
+
+  assign reach_distance = reached_split - strict_target_q[reached_q];
   assign strict_reach   = (waiting_count_q != '0)
                         & (strict_unfenced_q[reached_q] | ~reach_distance[COUNT_W-1]);
 

@@ -81,7 +81,7 @@ module mkc_order_engine
   logic unused_fields;
 
   assign unused_fields = ^{fe_all_wburst_alloc.burst, fe_all_wburst_alloc.id,
-                           fe_all_wburst_alloc.stream, fe_all_wburst_alloc.relaxed,
+                           fe_all_wburst_alloc.relaxed,
                            fe_all_wburst_alloc.nosnoop, fe_all_wburst_alloc.err,
                            fe_all_wburst_alloc.b_late, fe_all_wburst_alloc.aw_ahead,
                            fe_all_wr_alloc.nosnoop, fe_all_wr_alloc.burst,
@@ -170,7 +170,9 @@ module mkc_order_engine
     .clk           (clk),
     .rst_n         (rst_n),
     .wburst_accept  (fe_all_wburst_alloc.valid),
+    .wburst_accept_stream (fe_all_wburst_alloc.stream),
     .wburst_split   (fe_all_wr_alloc.valid & fe_all_wr_alloc.last),
+    .wburst_split_stream (fe_all_wr_alloc.stream),
     .rburst_valid   (fe_all_rburst_alloc.valid),
     .rburst_burst   (fe_all_rburst_alloc.burst),
     .rburst_id      (fe_all_rburst_alloc.id),

@@ -1456,6 +1456,7 @@ module tb_order_engine
     test_lookup_at_leave();
     test_error_keeps_fence();
     test_id_order();
+    `include "dv/unit/order_engine/tb_order_engine_fence_cases.svh"
 
     if (cov_alloc_retire == 0) fail("no allocation in the retire cycle of its stream");
     if (cov_alloc_pick == 0) fail("no allocation in the pick cycle of its stream");
