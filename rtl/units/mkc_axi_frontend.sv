@@ -82,12 +82,12 @@ module mkc_axi_frontend
 
   import mkc_fe_pkg::*;
 
-  localparam logic [2:0]  LANE_BITS  = 3'($clog2(STRB_W));
-  localparam int unsigned AWQ_DEPTH  = 4;
-  localparam int unsigned WQ_DEPTH   = 8;
+  localparam logic [2:0] LANE_BITS = 3'($clog2(STRB_W));
+  localparam int unsigned AWQ_DEPTH = 4;
+  localparam int unsigned WQ_DEPTH = 8;
   localparam int unsigned WQ_COUNT_W = $clog2(WQ_DEPTH + 2);
-  localparam int unsigned RBURST_W   = $clog2(NUM_RD_TRACKERS);
-  localparam int unsigned RELQ_W     = $clog2(NUM_RD_TRACKERS + 1);
+  localparam int unsigned RBURST_W = $clog2(NUM_RD_TRACKERS);
+  localparam int unsigned RELQ_W = $clog2(NUM_RD_TRACKERS + 1);
 
   logic [NUM_STREAMS-1:0] wr_stream_live;
   logic [NUM_STREAMS-1:0] rd_stream_live;
@@ -104,7 +104,7 @@ module mkc_axi_frontend
   } release_t;
 
   function automatic logic stream_normal(mkc_stream_t stream,
-                                         mkc_stream_state_e state [NUM_STREAMS]);
+                                         mkc_stream_state_e state[NUM_STREAMS]);
     logic normal;
     normal = 1'b0;
     for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
@@ -158,7 +158,7 @@ module mkc_axi_frontend
                    err: ~stream_normal(ar_in_stream, cu_all_stream_state), b_late: 1'b0};
 
   mkc_skid_buffer #(
-    .WIDTH ($bits(mkc_fe_axi_addr_t))
+    .WIDTH($bits(mkc_fe_axi_addr_t))
   ) u_aw_skid (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -171,7 +171,7 @@ module mkc_axi_frontend
   );
 
   mkc_skid_buffer #(
-    .WIDTH ($bits(w_beat_t))
+    .WIDTH($bits(w_beat_t))
   ) u_w_skid (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -184,7 +184,7 @@ module mkc_axi_frontend
   );
 
   mkc_skid_buffer #(
-    .WIDTH ($bits(mkc_fe_axi_addr_t))
+    .WIDTH($bits(mkc_fe_axi_addr_t))
   ) u_ar_skid (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -286,7 +286,7 @@ module mkc_axi_frontend
   );
 
   mkc_fe_splitter #(
-    .DATA_WIDTH (DATA_WIDTH)
+    .DATA_WIDTH(DATA_WIDTH)
   ) u_wr_splitter (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -382,7 +382,7 @@ module mkc_axi_frontend
   mkc_stream_t           line_stream;
 
   mkc_fe_line_assembly #(
-    .DATA_WIDTH (DATA_WIDTH)
+    .DATA_WIDTH(DATA_WIDTH)
   ) u_line_assembly (
     .clk          (clk),
     .rst_n        (rst_n),
@@ -617,7 +617,7 @@ module mkc_axi_frontend
   logic       rd_issue;
 
   mkc_fe_splitter #(
-    .DATA_WIDTH (DATA_WIDTH)
+    .DATA_WIDTH(DATA_WIDTH)
   ) u_rd_splitter (
     .clk        (clk),
     .rst_n      (rst_n),

@@ -2,9 +2,9 @@
 package mkc_fe_pkg;
   import mkc_pkg::*;
 
-  localparam int unsigned SIZE_W       = 3;
+  localparam int unsigned SIZE_W = 3;
   localparam int unsigned BURST_BEAT_W = LEN_W + 1;  // beats of a burst, up to 256
-  localparam int unsigned WRAP_LINES_W = 4;          // a wrap region spans up to 16 lines
+  localparam int unsigned WRAP_LINES_W = 4;  // a wrap region spans up to 16 lines
 
   // AXI address channel in the skid buffer, with the stream checks of its handshake cycle
   typedef struct packed {
@@ -68,10 +68,10 @@ package mkc_fe_pkg;
   // Reserved burst types, WRAP lengths other than 2, 4, 8 or 16 and FIXED
   // bursts over 16 beats are split as INCR so that the W beat count still
   // follows AxLEN.
-  function automatic mkc_fe_burst_t mkc_fe_decode(logic [ADDR_W-1:0] addr, logic [LEN_W-1:0] len,
-                                                  logic [SIZE_W-1:0] axi_size, logic [1:0] burst_type,
-                                                  logic [AXUSER_W-1:0] user, logic [SIZE_W-1:0] lane_bits,
-                                                  mkc_idx_t burst_index, logic err);
+  function automatic mkc_fe_burst_t mkc_fe_decode(
+      logic [ADDR_W-1:0] addr, logic [LEN_W-1:0] len, logic [SIZE_W-1:0] axi_size,
+      logic [1:0] burst_type, logic [AXUSER_W-1:0] user, logic [SIZE_W-1:0] lane_bits,
+      mkc_idx_t burst_index, logic err);
     mkc_fe_burst_t       result;
     logic [SIZE_W-1:0]   size;
     logic [2:0]          wrap_bits;

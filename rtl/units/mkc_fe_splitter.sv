@@ -22,7 +22,7 @@ module mkc_fe_splitter
 );
 
   localparam int unsigned ROW_BYTES = DATA_WIDTH / 8;
-  localparam int unsigned LANE_W    = $clog2(ROW_BYTES);
+  localparam int unsigned LANE_W = $clog2(ROW_BYTES);
 
   logic                    later_q;    // the head burst has given its first op
   mkc_line_addr_t          line_q;

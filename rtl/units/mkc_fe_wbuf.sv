@@ -40,12 +40,12 @@ module mkc_fe_wbuf
   output mkc_err_event_t        sec_event_q
 );
 
-  localparam int unsigned ROWS    = LINE_BYTES / STRB_W;
-  localparam int unsigned DEPTH   = NUM_WR_TRACKERS * ROWS;
-  localparam int unsigned SLOT_W   = $clog2(NUM_WR_TRACKERS);
-  localparam int unsigned RAM_ADDR_W  = $clog2(DEPTH);
+  localparam int unsigned ROWS = LINE_BYTES / STRB_W;
+  localparam int unsigned DEPTH = NUM_WR_TRACKERS * ROWS;
+  localparam int unsigned SLOT_W = $clog2(NUM_WR_TRACKERS);
+  localparam int unsigned RAM_ADDR_W = $clog2(DEPTH);
   localparam int unsigned CHECK_BITS = POISON_W * CHECK_W;
-  localparam int unsigned WORD_W  = DATA_WIDTH + CHECK_BITS;
+  localparam int unsigned WORD_W = DATA_WIDTH + CHECK_BITS;
 
   logic [LINE_BYTES-1:0] mask_q   [NUM_WR_TRACKERS];
   logic [CHUNKS-1:0]     poison_q [NUM_WR_TRACKERS];

@@ -38,8 +38,8 @@ module mkc_oe_fence
   output mkc_burst_release_t         release_q
 );
 
-  localparam int unsigned NR      = NUM_RD_TRACKERS;
-  localparam int unsigned PTR_W   = (NR > 1) ? $clog2(NR) : 1;
+  localparam int unsigned NR = NUM_RD_TRACKERS;
+  localparam int unsigned PTR_W = (NR > 1) ? $clog2(NR) : 1;
   localparam int unsigned LEVEL_W = $clog2(NR + 1);
 
   // Outstanding write bursts of a stream never exceed NUM_WR_TRACKERS, and the reached

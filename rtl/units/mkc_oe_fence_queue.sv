@@ -85,7 +85,7 @@ module mkc_oe_fence_queue
 
   // FREE ENTRY
   mkc_find_first #(
-    .N (DEPTH)
+    .N(DEPTH)
   ) u_free (
     .req_i    (~valid_q),
     .valid_o  (free_valid),
@@ -122,10 +122,10 @@ module mkc_oe_fence_queue
     release_err      = 1'b0;
     for (int unsigned e = 0; e < DEPTH; e++) begin
       if (oldest[e]) begin
-        release_burst    |= burst_q[e];
-        release_stream   |= stream_q[e];
+        release_burst |= burst_q[e];
+        release_stream |= stream_q[e];
         release_unfenced |= unfenced_q[e];
-        release_err      |= err_q[e] | mark[e];
+        release_err |= err_q[e] | mark[e];
       end
     end
   end
