@@ -229,9 +229,9 @@ buffer. Each AR in its own skid buffer counts the older AWs still held there,
 so an AR never waits in its input buffer for the AW channel to drain.
 
 A strict burst stays in the fence queue for about the write latency of its
-stream. With short read bursts offered at the full line rate, 16 entries
-limited strict reads to about 0.6 lines per cycle, which is why the queue has
-32 entries.
+stream, and the queue must hold every burst accepted in that time. With short
+read bursts at 0.66 lines per cycle, 16 entries held strict reads to about 0.6
+lines per cycle, which is why the queue has 32 entries.
 
 Abort
 -----
@@ -653,7 +653,9 @@ Budgets
    * - Strict reads and writes in one stream at 14 GB/s each way
      - 0.66 lines per cycle each way
      - Fenced reads wait in the fence queue without a slot, so about 69 of
-       96 read slots are busy.
+       96 read slots are busy. A strict burst stays about 61 cycles in the
+       fence queue, and at about 0.28 bursts per cycle that keeps about 17 of
+       its 32 entries busy.
    * - Failing completion to interrupt
      - 16 cycles
      - Input register, decode and failure, status flop and ``irq`` flop,

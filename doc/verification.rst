@@ -46,7 +46,11 @@ run by Verilator with assertions on.
        internal invariants of each unit, in checker modules bound to the RTL.
    * - Error injection
      - Single and double bit flips written into the RAM wrapper's storage
-       through a hierarchical path, for both buffers.
+       through a hierarchical path, for both buffers. A test arms a flip with
+       ``u_dut.u_ram_inject.mkc_tb_inject_wbuf(slot, row, bit_a, bit_b)`` or
+       ``mkc_tb_inject_rbuf(read_tracker_index, row, bit_a, bit_b)``, and it
+       lands on the falling edge after the next write of that row. The usage
+       notes are at the top of ``dv/checkers/mkc_ram_inject.sv``.
 
 The three invariants each have a scoreboard:
 

@@ -82,7 +82,7 @@ Figures from the runs named in the last column. Each figure names the make targe
 | strictly ordered full-line writes, one stream, 8 slices, completion 30 to 60 cycles | 0.9 lines per cycle | 0.909, tracker lifetime 70.5 cycles | `make test` (`top_wr_throughput_default`) |
 | the same with 10% of requests retried | 0.75 lines per cycle | 0.725, tracker lifetime 89.2 cycles (missed) | `make test` (`top_wr_throughput_retry_default`) |
 | reads, 16 random IDs, bursts of 1 to 8 lines, latency 60 to 100 | 0.9 lines per cycle | 0.946, slot lifetime 100.3 cycles | `make test` (`top_rd_throughput_default`) |
-| strict reads and writes in one stream at once | 0.66 lines per cycle each way | writes 0.698, reads 0.595 (missed) | `make test` (`top_mixed_throughput_default`) |
+| strict reads and writes in one stream at once | 0.66 lines per cycle each way | writes 0.700, reads 0.699, AR to first read request 77 cycles | `make test` (`top_mixed_throughput_default`) |
 | commit rate of the ordering engine with every completion present | 1 line per cycle | 1.000 at 8, 32, 64 and 128 write trackers | `make test` (`order_engine_*`) |
 | failing completion to interrupt | 16 cycles | not measured yet | |
 | default design at 333 MHz, ASAP7, before placement | no negative slack | worst setup slack -0.134 ns at the slow corner (780 endpoints, all in the ordering engine), worst hold slack -0.002 ns at the fast corner (flops into the register-file macros, before clock tree and hold repair), 430,827 cells, 63,704 um2, 49 minutes | `make synth` |
@@ -99,10 +99,6 @@ runs listed in `dv/known_failures.list` are reported as XFAIL and do not fail `m
 
 Failing tests:
 
-- `top_regs_basic_default`, `top_regs_basic_large`, `top_regs_basic_small`: the B mode and the
-  stream state are read when a burst leaves the AW input buffer, not in the cycle of its AW
-  handshake as the specification requires, so an `S_CTRL` write that lands while the burst
-  still waits changes its mode.
 - `top_rand_drop_mixed`: with 1% of home responses dropped, writes younger than a timed-out
   write of the stream get their completions but are never acknowledged, and their lines stay
   blocked at the home until the cycle watchdog fires.
@@ -111,8 +107,6 @@ Missed targets (each is the requirements' figure, measured by `make test`):
 
 - `top_wr_throughput_retry_default`: 0.725 lines per cycle with 10% of requests retried,
   against 0.75; a tracker lives 89.2 cycles where the budget allows about 83.
-- `top_mixed_throughput_default`: strict reads reach 0.595 lines per cycle against 0.66 while
-  writes reach 0.698; a strict read burst waits about 259 cycles from AR to its first request.
 - `make synth`: worst setup slack -0.134 ns at the slow corner after two attempts. Every failing
   endpoint is in the ordering engine, on the path from a decoded fabric completion through the
   failure hold into the read fence FIFOs. Hold at the fast corner misses by 0.002 ns into the
