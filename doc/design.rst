@@ -75,12 +75,19 @@ Front end
 =========
 
 The AW, W and AR channels enter through skid buffers, so the ready outputs
-come from flops. An AW takes the lowest free write burst entry, which the
-write tracker offers on ``wt_fe_burst_free_*``, and an AR the lowest free read
-burst entry. In the acceptance cycle the front end checks the stream number
-and the stream state and announces the burst on ``fe_all_wburst_alloc`` or
-``fe_all_rburst_alloc`` (``mkc_burst_alloc_t``). A burst with a stream out of
-range, or of a stream that is not NORMAL, is announced with ``err`` set.
+come from flops. In the handshake cycle the front end checks the stream number
+and the stream state, and for an AW it samples the stream's B mode from
+``rg_wt_b_late``. These results travel with the request through the skid
+buffer, so a register write or a state change while the request waits there
+does not affect it. An abort of the stream in that time marks the request.
+
+When a request leaves the skid buffer, an AW takes the lowest free write burst
+entry, which the write tracker offers on ``wt_fe_burst_free_*``, and an AR the
+lowest free read burst entry. The front end announces the burst on
+``fe_all_wburst_alloc`` or ``fe_all_rburst_alloc`` (``mkc_burst_alloc_t``)
+with the sampled B mode in ``b_late``. A burst with a stream out of range, of a
+stream that was not NORMAL at the handshake, or marked in the skid buffer is
+announced with ``err`` set, which has the same effect as a mark on every op.
 
 Write splitter
 --------------
@@ -92,8 +99,8 @@ free write tag offered on ``wt_fe_tag_free_*`` and stalls while none is
 offered. An op of a burst that is ``err``, or that an abort of its stream has
 marked, is sent with ``has_tag`` clear. ``last`` flags the final op of a burst.
 
-When ``cu_all_abort`` is valid, every burst of that stream in the AW queue, in
-the AR store and in either splitter is marked, including the op being split in
+When ``cu_all_abort`` is valid, every burst of that stream in the skid
+buffers, in the AW queue, in the AR store and in either splitter is marked, including the op being split in
 that same cycle, which must not take a tag. Marks stay on a burst for its
 lifetime.
 
@@ -191,12 +198,15 @@ unblocked and has taken its W data.
 Read fences
 -----------
 
-A strict read burst that is not ``err`` records, on ``fe_all_rburst_alloc``,
-the count of write bursts accepted so far (an AW in the same cycle included).
-It waits in an in-order FIFO until the count of fully split write bursts
-reaches that number. It then snapshots its fence vector (live writes of its
-stream that neither hold an OK completion nor have been picked) into the fence
-queue of ``FENCE_DEPTH`` (16) entries. Bits clear when the write gets an OK
+The engine counts accepted and fully split write bursts per stream. A strict
+read burst that is not ``err`` records, on ``fe_all_rburst_alloc``, the count
+of write bursts of its stream accepted so far (an AW in the same cycle
+included) plus ``aw_ahead``, the AWs of its stream handshaken no later than the
+AR that the front end still holds in its AW skid buffer. It waits in an
+in-order FIFO until the count of fully split write bursts of its stream reaches
+that number, so bursts of other streams never hold it. It then snapshots its
+fence vector (live writes of its stream that neither hold an OK completion nor
+have been picked) into the fence queue of ``FENCE_DEPTH`` (32) entries. Bits clear when the write gets an OK
 completion or retires, and never on an error completion. An entry with a clear
 vector whose stream is not held is released.
 
@@ -214,9 +224,14 @@ for its predecessor's release, and a relaxed or ``err`` burst whose
 predecessor is on the fence path joins the strict FIFO with an empty fence
 instead of the relaxed FIFO.
 
-The write-burst count for a fence is taken when the AW leaves the front end's
-input buffer, so a strict AR leaves its own input buffer only after every AW
-handshaken in the same cycle or earlier has left the AW buffer.
+The write-burst counts are kept where the AW leaves the front end's skid
+buffer. Each AR in its own skid buffer counts the older AWs still held there,
+so an AR never waits in its input buffer for the AW channel to drain.
+
+A strict burst stays in the fence queue for about the write latency of its
+stream, and the queue must hold every burst accepted in that time. With short
+read bursts at 0.66 lines per cycle, 16 entries held strict reads to about 0.6
+lines per cycle, which is why the queue has 32 entries.
 
 Abort
 -----
@@ -287,8 +302,8 @@ younger writes through the tag's column of the age matrix.
 Burst table and B
 -----------------
 
-Each write burst entry holds the AXI ID, stream, B mode (sampled from
-``rg_wt_b_late`` at acceptance), an error flag, the count of lines
+Each write burst entry holds the AXI ID, stream, B mode (``b_late`` of
+``fe_all_wburst_alloc``), an error flag, the count of lines
 outstanding, and whether the split is complete and WLAST has been seen. In
 early mode B is ready at ``fe_wt_wline`` with ``wlast``. In late mode it is
 ready when the split is complete, WLAST is in and every tagged line has an
@@ -700,7 +715,9 @@ Budgets
    * - Strict reads and writes in one stream at 14 GB/s each way
      - 0.66 lines per cycle each way
      - Fenced reads wait in the fence queue without a slot, so about 69 of
-       96 read slots are busy.
+       96 read slots are busy. A strict burst stays about 61 cycles in the
+       fence queue, and at about 0.28 bursts per cycle that keeps about 17 of
+       its 32 entries busy.
    * - Failing completion to interrupt
      - 16 cycles
      - Completion at the port in cycle F, RX input register and decode with

@@ -2,11 +2,11 @@
 package mkc_fe_pkg;
   import mkc_pkg::*;
 
-  localparam int unsigned SIZE_W       = 3;
+  localparam int unsigned SIZE_W = 3;
   localparam int unsigned BURST_BEAT_W = LEN_W + 1;  // beats of a burst, up to 256
-  localparam int unsigned WRAP_LINES_W = 4;          // a wrap region spans up to 16 lines
+  localparam int unsigned WRAP_LINES_W = 4;  // a wrap region spans up to 16 lines
 
-  // AXI address channel as it leaves the skid buffer
+  // AXI address channel in the skid buffer, with the stream checks of its handshake cycle
   typedef struct packed {
     mkc_axi_id_t         id;
     logic [ADDR_W-1:0]   addr;
@@ -14,6 +14,8 @@ package mkc_fe_pkg;
     logic [SIZE_W-1:0]   size;
     logic [1:0]          burst;
     logic [AXUSER_W-1:0] user;
+    logic                err;     // stream out of range or not NORMAL
+    logic                b_late;  // B mode of the stream, writes only
   } mkc_fe_axi_addr_t;
 
   // accepted burst, ready for the splitter
@@ -66,10 +68,10 @@ package mkc_fe_pkg;
   // Reserved burst types, WRAP lengths other than 2, 4, 8 or 16 and FIXED
   // bursts over 16 beats are split as INCR so that the W beat count still
   // follows AxLEN.
-  function automatic mkc_fe_burst_t mkc_fe_decode(logic [ADDR_W-1:0] addr, logic [LEN_W-1:0] len,
-                                                  logic [SIZE_W-1:0] axi_size, logic [1:0] burst_type,
-                                                  logic [AXUSER_W-1:0] user, logic [SIZE_W-1:0] lane_bits,
-                                                  mkc_idx_t burst_index, logic err);
+  function automatic mkc_fe_burst_t mkc_fe_decode(
+      logic [ADDR_W-1:0] addr, logic [LEN_W-1:0] len, logic [SIZE_W-1:0] axi_size,
+      logic [1:0] burst_type, logic [AXUSER_W-1:0] user, logic [SIZE_W-1:0] lane_bits,
+      mkc_idx_t burst_index, logic err);
     mkc_fe_burst_t       result;
     logic [SIZE_W-1:0]   size;
     logic [2:0]          wrap_bits;

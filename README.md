@@ -82,7 +82,7 @@ Figures from the runs named in the last column. Each figure names the make targe
 | strictly ordered full-line writes, one stream, 8 slices, completion 30 to 60 cycles | 0.9 lines per cycle | 0.918, tracker lifetime 70.0 cycles | `make test` (`top_wr_throughput_default`) |
 | the same with 10% of requests retried | 0.75 lines per cycle | 0.763, tracker lifetime 84.5 cycles | `make test` (`top_wr_throughput_retry_default`) |
 | reads, 16 random IDs, bursts of 1 to 8 lines, latency 60 to 100 | 0.9 lines per cycle | 0.951, slot lifetime 100.5 cycles | `make test` (`top_rd_throughput_default`) |
-| strict reads and writes in one stream at once | 0.66 lines per cycle each way | writes 0.698, reads 0.595 (missed) | `make test` (`top_mixed_throughput_default`) |
+| strict reads and writes in one stream at once | 0.66 lines per cycle each way | writes 0.700, reads 0.699, AR to first read request 77 cycles | `make test` (`top_mixed_throughput_default`) |
 | commit rate of the ordering engine with every completion present | 1 line per cycle | 1.000 at 8, 32, 64 and 128 write trackers | `make test` (`order_engine_*`) |
 | failing completion to interrupt | 16 cycles | not measured yet | |
 | default design at 333 MHz, ASAP7, before placement | no negative slack | worst setup slack -0.134 ns at the slow corner (780 endpoints, all in the ordering engine), worst hold slack -0.002 ns at the fast corner (flops into the register-file macros, before clock tree and hold repair), 430,827 cells, 63,704 um2, 49 minutes | `make synth` |
@@ -120,16 +120,6 @@ runs listed in `dv/known_failures.list` are reported as XFAIL and do not fail `m
 
 Failing tests:
 
-- `top_regs_basic_default`, `top_regs_basic_large`, `top_regs_basic_small`: the B mode and the
-  stream state are read when a burst leaves the AW input buffer, not in the cycle of its AW
-  handshake as the specification requires, so an `S_CTRL` write that lands while the burst
-  still waits changes its mode.
-- `top_timeout_behind_write_mixed`: a read queued on a line behind a write whose completion never
-  comes is never answered, because it is not armed until its request goes out and its request
-  never does. The rule for this case is being settled in *Mackerel-IOCU interface*, section
-  "Timeouts".
-- `top_timeout_behind_read_mixed`: the same with a late-mode write queued behind a read whose data
-  never comes; the write never gets its B.
 - `top_reenable_fence_mixed`: a write dropped by containment while it waits on its line behind a
   read that never finishes stays in the fence of a strict read accepted after the re-enable, so
   the read never goes out.
@@ -139,8 +129,6 @@ Failing tests:
 
 Missed targets (each is the requirements' figure, measured by `make test`):
 
-- `top_mixed_throughput_default`: strict reads reach 0.595 lines per cycle against 0.66 while
-  writes reach 0.698; a strict read burst waits about 259 cycles from AR to its first request.
 - `make synth`: worst setup slack -0.134 ns at the slow corner after two attempts. Every failing
   endpoint is in the ordering engine, on the path from a decoded fabric completion through the
   failure hold into the read fence FIFOs. Hold at the fast corner misses by 0.002 ns into the
