@@ -127,7 +127,7 @@ module mkc_oe_formal
   logic [NW-1:0]  write_done_q;       // holds a completion
   logic [NW-1:0]  write_failed_q;
   logic [NW-1:0]  write_aborted_q;    // marked by the abort vector
-  logic [NW-1:0]  write_broadcast_q;  // its own failure has been broadcast
+  logic [NW-1:0]  write_broadcast_q;  // its latest failure has been broadcast
   logic [NW-1:0]  write_relaxed_q;
   mkc_stream_t    write_stream_q [NW];
   mkc_line_addr_t write_line_q [NW];
@@ -147,7 +147,7 @@ module mkc_oe_formal
       write_done_q      <= (write_done_q | write_complete) & ~write_alloc_onehot;
       write_failed_q    <= (write_failed_q | failing) & ~write_alloc_onehot;
       write_aborted_q   <= (write_aborted_q | oe_wt_abort_vec) & ~write_alloc_onehot;
-      write_broadcast_q <= (write_broadcast_q | broadcast_onehot) & ~write_alloc_onehot;
+      write_broadcast_q <= (write_broadcast_q | broadcast_onehot) & ~write_alloc_onehot & ~failing;
     end
   end
 
@@ -160,6 +160,40 @@ module mkc_oe_formal
         write_older_q[i]   <= write_live_q;
       end else if (write_alloc) begin
         write_older_q[i]   <= write_older_q[i] & ~write_alloc_onehot;
+      end
+    end
+  end
+
+  // A write is doomed once an older write of its stream fails while it is live, or when
+  // it is allocated behind a failure that has not been broadcast. A failure counts from
+  // the cycle after it is seen, so a pick in the failure cycle itself is still free.
+  logic [NW-1:0] write_doomed_q;
+  logic          alloc_doomed;
+
+  always_comb begin
+    alloc_doomed = 1'b0;
+    for (int unsigned k = 0; k < NW; k++) begin
+      if (write_stream_q[k] == fe_all_wr_alloc.stream) begin
+        alloc_doomed |= write_live_q[k] & (failing[k] | (write_failed_q[k] & ~write_broadcast_q[k]));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_doomed_q <= '0;
+    end else begin
+      for (int unsigned j = 0; j < NW; j++) begin
+        if (write_alloc_onehot[j]) begin
+          write_doomed_q[j] <= alloc_doomed;
+        end else begin
+          for (int unsigned k = 0; k < NW; k++) begin
+            if (write_live_q[j] && write_older_q[j][k] && failing[k]
+                && (write_stream_q[k] == write_stream_q[j])) begin
+              write_doomed_q[j] <= 1'b1;
+            end
+          end
+        end
       end
     end
   end
@@ -225,7 +259,8 @@ module mkc_oe_formal
   end
 
   // CONTAINMENT MODEL
-  // A stream is held from the cycle its failure is seen through the cycle of its broadcast.
+  // The hold is registered: a stream is held from the cycle after its failure is seen
+  // through the cycle of its broadcast. Nothing holds it in the failure cycle itself.
   logic [NS-1:0] hold_needed;
 
   always_comb begin
@@ -233,8 +268,7 @@ module mkc_oe_formal
       hold_needed[s] = 1'b0;
       for (int unsigned j = 0; j < NW; j++) begin
         if (write_stream_q[j] == STREAM_W'(s)) begin
-          hold_needed[s] |= failing[j]
-                          | (write_live_q[j] & write_failed_q[j] & ~write_broadcast_q[j]);
+          hold_needed[s] |= write_live_q[j] & write_failed_q[j] & ~write_broadcast_q[j];
         end
       end
     end
@@ -328,6 +362,8 @@ module mkc_oe_formal
       assert ((acked & write_failed_q & ~write_broadcast_q) == '0);
       assert ((write_live_q & write_sent_q & oe_wt_blocked) == '0);
       assert ((write_live_q & write_done_q & ~write_sent_q) == '0);
+      assert ((write_sent_q & ~write_done_q & ~write_live_q) == '0);
+      assert ((write_live_q & write_failed_q & ~write_sent_q) == '0);
       assert ((acked & ~(write_live_q & write_done_q)) == '0);
       for (int unsigned j = 0; j < NW; j++) begin
         if (write_live_q[j]) begin
@@ -369,6 +405,31 @@ module mkc_oe_formal
 
   assign strict_ack = oe_all_ack_q.valid & oe_all_ack_q.commit & ~write_relaxed_q[oe_all_ack_q.tag];
 
+  // a commit picked in the failure cycle of an older write of its stream, and a broadcast
+  // going out while another failure of its stream still waits for its own
+  logic commit_meets_failure;
+  logic broadcast_meets_failure;
+
+  always_comb begin
+    broadcast_meets_failure = 1'b0;
+    for (int unsigned k = 0; k < NW; k++) begin
+      broadcast_meets_failure |= cu_all_abort.valid & (cu_all_abort.tag != IDX_W'(k))
+                               & write_live_q[k] & write_failed_q[k] & ~write_broadcast_q[k]
+                               & (write_stream_q[k] == cu_all_abort.stream);
+    end
+  end
+
+  always_comb begin
+    commit_meets_failure = 1'b0;
+    for (int unsigned j = 0; j < NW; j++) begin
+      for (int unsigned k = 0; k < NW; k++) begin
+        commit_meets_failure |= u_dut.pick_onehot[j] & ~u_dut.u_commit_select.choose_abort
+                              & failing[k] & write_older_q[j][k]
+                              & (write_stream_q[k] == write_stream_q[j]);
+      end
+    end
+  end
+
   always_comb begin
     alloc_meets_retire        = 1'b0;
     snapshot_meets_completion = 1'b0;
@@ -390,6 +451,8 @@ module mkc_oe_formal
       cover (oe_all_ack_q.valid && !oe_all_ack_q.commit);
       cover (wt_oe_drop_retire.valid);
       cover (oe_wt_abort_vec != '0);
+      cover (commit_meets_failure);
+      cover (broadcast_meets_failure);
       cover (snapshot_meets_completion);
       cover (oe_fe_rburst_release.valid && oe_fe_rburst_release.err);
       cover ((blocked_last_q & ~oe_wt_blocked & write_live_q) != '0);
@@ -459,6 +522,17 @@ module mkc_oe_formal
         end
 
         assert (oe_wt_abort_vec == expected_abort);
+
+        // Nothing commits behind a failure. A doomed write is either marked or still waits
+        // behind a failed write whose broadcast has not gone.
+        assert ((u_dut.pick_onehot & write_doomed_q & {NW{~u_dut.u_commit_select.choose_abort}})
+                == '0);
+        for (int unsigned j = 0; j < NW; j++) begin
+          if (write_live_q[j] && write_doomed_q[j] && !acked[j] && !write_aborted_q[j]) begin
+            assert ((u_dut.u_age_matrix.row_q[j] & write_live_q & write_failed_q
+                     & ~write_broadcast_q) != '0);
+          end
+        end
       end
     end
   end

@@ -215,14 +215,11 @@ begin
   return event = EV_FAIL | (event = EV_CMP_ERR & !wr[event_tag].failed);
 end;
 
-function hold(s: stream_t; event: event_e; event_tag: tag_t): boolean;
+-- The hold is registered: a failure holds its stream from the next cycle, when it is in
+-- the queue, and never in the cycle it is seen.
+function hold(s: stream_t): boolean;
 begin
-  return pending[s] | (new_failure(event, event_tag) & wr[event_tag].stream = s);
-end;
-
-function candidate(t: tag_t; event: event_e; event_tag: tag_t): boolean;
-begin
-  return ready[t] & !(new_failure(event, event_tag) & wr[event_tag].stream = wr[t].stream);
+  return pending[s];
 end;
 
 -- ONE CLOCK CYCLE
@@ -254,7 +251,7 @@ begin
   endif;
 
   fail_valid := new_failure(event, event_tag);
-  for s: stream_t do held[s] := hold(s, event, event_tag); end;
+  for s: stream_t do held[s] := hold(s); end;
 
   if pick_in != 0 then
     pick := pick_in - 1;
@@ -264,7 +261,7 @@ begin
   -- the oldest write of a stream, once ready, is always a candidate
   for t: tag_t do
     if oldest_unpicked(t) & cmp_ok_vec(t) & !held[wr[t].stream] then
-      assert candidate(t, event, event_tag) "oldest ready write of a stream is not a candidate";
+      assert ready[t] "oldest ready write of a stream is not a candidate";
     endif;
   end;
 
@@ -277,10 +274,11 @@ begin
   endif;
 
   -- CHECKS ON THIS CYCLE
-  -- a failure counts from the cycle it is seen
+  -- a failure counts from the cycle after it is seen
   if pick_in != 0 & pick_commit then
-    assert !wr[pick].doomed & !(fail_valid & wr[pick].older[event_tag])
-      "commit after an older write of the stream failed";
+    assert !wr[pick].doomed "commit after an older write of the stream failed";
+    cover "commit picked in the failure cycle of an older write"
+      fail_valid & wr[pick].older[event_tag];
   endif;
 
   -- fence release uses the registered vector
@@ -469,10 +467,7 @@ do
            & !(abort_q.valid & abort_q.stream = fence_in - 1)))
 
     -- no pick is also the cycle where the response credit runs out
-    & (pick_in != 0
-       -> (ready[pick_in - 1]
-           & !((event = EV_FAIL | (event = EV_CMP_ERR & !wr[event_tag].failed))
-               & wr[event_tag].stream = wr[pick_in - 1].stream)))
+    & (pick_in != 0 -> ready[pick_in - 1])
   ==>
   begin
     clock(alloc_in, event, event_tag, pick_in, fence_in, broadcast);

@@ -36,12 +36,12 @@ module mkc_containment_checker
     assign fail_stream   = wt_cu_fail[p].stream[STREAM_IDX_W-1:0];
     assign fail_unmasked = ~rg_cu_int_mask[4'(wt_cu_fail[p].kind)];
 
-    // hold in the very cycle of the failure
-    property p_hold_now;
+    // hold from the cycle after the failure
+    property p_hold_next;
       @(posedge clk) disable iff (!rst_n)
-        fail_valid |-> cu_oe_hold[fail_stream];
+        fail_valid |=> cu_oe_hold[$past(fail_stream)];
     endproperty
-    assert property (p_hold_now) else $error("failure without a same-cycle hold");
+    assert property (p_hold_next) else $error("failure without a hold in the next cycle");
 
     // every failure is queued for a broadcast
     property p_queued;

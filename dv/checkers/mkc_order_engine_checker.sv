@@ -277,6 +277,66 @@ module mkc_order_engine_checker
     oe_all_ack_q.valid |-> !oe_wt_blocked[oe_all_ack_q.tag])
     else $error("acknowledge of a blocked write");
 
+  // FAILURE HOLD
+  // An abort acknowledge on a write that no abort vector marked means the write failed
+  // itself. Its stream must be held from the first such cycle through its own broadcast,
+  // since a pick would clear its column before the broadcast reads it. A write that was
+  // live and younger in the stream at that point, or at the broadcast, never commits.
+  logic [NW-1:0] marked_q;
+  logic [NW-1:0] broadcast_q;
+  logic [NW-1:0] doomed_q;
+  logic [NW-1:0] broadcast_now;
+  logic [NW-1:0] failed_shown;
+  logic [NW-1:0] tracker_held;
+  logic [NW-1:0] doomed_now;
+  logic [NW-1:0] doomed_new;
+
+  assign broadcast_now = cu_all_abort.valid ? (NW'(1) << cu_all_abort.tag) : '0;
+  assign failed_shown  = wt_oe_abort_ack_vec & wr_live_q & ~marked_q & ~broadcast_q;
+
+  always_comb begin
+    for (int unsigned j = 0; j < NW; j++) begin
+      tracker_held[j] = hold_all[wr_stream_q[j]];
+      doomed_now[j]   = doomed_q[j];
+      doomed_new[j]   = 1'b0;
+      for (int unsigned k = 0; k < NW; k++) begin
+        if (older_live(k, j)) begin
+          doomed_now[j] |= failed_shown[k];
+          doomed_new[j] |= failed_shown[k] | broadcast_now[k];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marked_q    <= '0;
+      broadcast_q <= '0;
+      doomed_q    <= '0;
+    end else begin
+      for (int unsigned j = 0; j < NW; j++) begin
+        if (wr_alloc_valid && (fe_all_wr_alloc.tag == IDX_W'(j))) begin
+          marked_q[j]    <= 1'b0;
+          broadcast_q[j] <= 1'b0;
+          doomed_q[j]    <= 1'b0;
+        end else begin
+          marked_q[j]    <= marked_q[j] | oe_wt_abort_vec[j];
+          broadcast_q[j] <= broadcast_q[j] | broadcast_now[j];
+          doomed_q[j]    <= doomed_q[j] | (wr_live_q[j] & doomed_new[j]);
+        end
+      end
+    end
+  end
+
+  a_failure_held : assert property (@(posedge clk) disable iff (!rst_n)
+    (failed_shown & ~tracker_held) == '0)
+    else $error("failed write %h shows its abort acknowledge on a stream that is not held",
+                failed_shown & ~tracker_held);
+  a_no_commit_after_failure : assert property (@(posedge clk) disable iff (!rst_n)
+    (pick_valid && !choose_abort) |-> !doomed_now[pick_index])
+    else $error("write %0d picked for commit after an older write of its stream failed",
+                pick_index);
+
   // ABORT VECTOR
   a_abort_vec_quiet : assert property (@(posedge clk) disable iff (!rst_n)
     !cu_all_abort.valid |-> (oe_wt_abort_vec == '0))

@@ -119,14 +119,16 @@ module mkc_containment
   // none is lost when several arrive in one cycle. The broadcasts commute, so the
   // order of service is free.
   logic [NUM_WR_TRACKERS-1:0] abort_pending_q;
+  logic [NUM_WR_TRACKERS-1:0] abort_pending_d;
+  logic [NUM_WR_TRACKERS-1:0] abort_done;
   logic [NUM_WR_TRACKERS-1:0] abort_pick_req;
   logic                       abort_pick_valid;
   logic [WR_PTR_W-1:0]        abort_pick_index;
   mkc_abort_t                 abort_q;
-  logic [NUM_STREAMS-1:0]     pending_stream;
 
-  assign abort_pick_req = abort_pending_q
-                          & ~((abort_q.valid) ? (NUM_WR_TRACKERS'(1) << abort_q.tag) : '0);
+  assign abort_done      = abort_q.valid ? (NUM_WR_TRACKERS'(1) << abort_q.tag) : '0;
+  assign abort_pick_req  = abort_pending_q & ~abort_done;
+  assign abort_pending_d = abort_pick_req | fail_now_tag;
 
   mkc_find_first #(
     .N (NUM_WR_TRACKERS)
@@ -142,9 +144,7 @@ module mkc_containment
       abort_pending_q <= '0;
       abort_q         <= '0;
     end else begin
-      abort_pending_q <= (abort_pending_q
-                          & ~((abort_q.valid) ? (NUM_WR_TRACKERS'(1) << abort_q.tag) : '0))
-                         | fail_now_tag;
+      abort_pending_q <= abort_pending_d;
       abort_q.valid   <= abort_pick_valid;
       if (abort_pick_valid) begin
         abort_q.tag    <= mkc_idx_t'(abort_pick_index);
@@ -155,17 +155,32 @@ module mkc_containment
 
   assign cu_all_abort = abort_q;
 
-  // The hold covers the broadcast cycle itself; the marks are in place the cycle after.
+  // HOLD
+  // Registered from next-cycle pending bits, so the engine's pick never sees the fabric
+  // decode. A failure decoded in cycle D holds its stream from D+1, the first cycle its
+  // abort acknowledge can show, through its broadcast cycle. The marks are in place the
+  // cycle after the broadcast.
+  logic [NUM_STREAMS-1:0] stream_hold_d;
+  logic [NUM_STREAMS-1:0] stream_hold_q;
+
   always_comb begin
-    pending_stream = '0;
+    stream_hold_d = '0;
     for (int unsigned t = 0; t < NUM_WR_TRACKERS; t++) begin
-      if (abort_pending_q[t]) begin
-        pending_stream[oe_all_wr_stream[t][STREAM_IDX_W-1:0]] = 1'b1;
+      if (abort_pending_d[t]) begin
+        stream_hold_d[oe_all_wr_stream[t][STREAM_IDX_W-1:0]] = 1'b1;
       end
     end
   end
 
-  assign cu_oe_hold = pending_stream | fail_now_stream;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_hold_q <= '0;
+    end else begin
+      stream_hold_q <= stream_hold_d;
+    end
+  end
+
+  assign cu_oe_hold = stream_hold_q;
 
   // STREAM STATES
   mkc_stream_state_e stream_state_q [NUM_STREAMS];

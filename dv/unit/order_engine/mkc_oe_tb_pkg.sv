@@ -30,6 +30,7 @@ package mkc_oe_tb_pkg;
     int       force_status = -1;  // -1 random, 0 error, 1 OK
     bit       hold_drop;
     bit       fail_request;   // fail while waiting, in the next cycle
+    int       ack_cycle = -1; // cycle its acknowledge is out
   endclass
 
   class oe_read;
@@ -281,13 +282,13 @@ package mkc_oe_tb_pkg;
       return 0;
     endfunction
 
-    // A commit picked in cycle pick_cycle must not follow a failure of an older write of
-    // its stream, unless the write was allocated after that failure was broadcast.
+    // A failure seen in cycle D counts from D+1: no younger write of its stream allocated
+    // before its broadcast may be picked for commit in D+1 or later.
     function void check_commit_failures(oe_write w, int pick_cycle);
       foreach (failures[w.stream][k]) begin
         oe_failure f;
         f = failures[w.stream][k];
-        if (f.write.uid < w.uid && f.fail_cycle <= pick_cycle) begin
+        if (f.write.uid < w.uid && f.fail_cycle < pick_cycle) begin
           if (f.broadcast_cycle < 0 || w.alloc_cycle <= f.broadcast_cycle) begin
             error($sformatf("write %0d (uid %0d) committed after older write uid %0d failed in cycle %0d",
                             w.tag, w.uid, f.write.uid, f.fail_cycle));

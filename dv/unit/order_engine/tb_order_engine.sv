@@ -435,10 +435,12 @@ module tb_order_engine
       end
     end
 
-    // hold: failures queued or broadcast now, and failures seen this cycle
+    // hold: registered, so a failure holds its stream from the next cycle through its
+    // broadcast cycle
     hold = '0;
-    foreach (fail_q[k]) if (fail_q[k].stream < NS) hold[fail_q[k].stream] = 1'b1;
-    foreach (fail_now[k]) if (fail_now[k].stream < NS) hold[fail_now[k].stream] = 1'b1;
+    foreach (fail_q[k]) begin
+      if (fail_q[k].stream < NS && fail_q[k].fail_cycle < cycle) hold[fail_q[k].stream] = 1'b1;
+    end
     if (bcast_now != null) hold[bcast_now.stream] = 1'b1;
 
     // drop of an aborted write that never went out
@@ -676,9 +678,11 @@ module tb_order_engine
                            acked.uid));
           end
           model.check_commit_failures(acked, cycle - 1);
+          acked.ack_cycle = cycle;
           commit_now = 1;
           commits_total++;
         end else begin
+          acked.ack_cycle = cycle;
           if (!last_abort_ack[ack_tag]) begin
             fail($sformatf("write %0d acknowledged as abort without a request", ack_tag));
           end
@@ -1262,13 +1266,158 @@ module tb_order_engine
         f.ops[0].hold_completion = 0;
         w_cmp_cycle[f.ops[0].tag] = cycle + 4;
       end
-      fail_cycle   = cycle + 1;
+      // the credit opens once the failure counts, so Y can only be picked under the hold
+      fail_cycle = cycle + 1;
+      step(1);
       credit_force = 1;
       wait_idle("error keeps fence");
       if (y.ops[0].committed) fail("relaxed write committed after an older failure");
       if (!r.released || !r.release_err) fail("fenced read not released with err after the failure");
       if (r.released && r.release_cycle <= fail_cycle + bcast_min) begin
         fail("fenced read released before the abort broadcast");
+      end
+    end
+  endtask
+
+  // DIRECTED: FAILURE GAP
+  // Write F fails in cycle D while younger writes of its stream hold OK completions: a
+  // relaxed Y, a strict S, or both. The response credit opens in cycle D+offset. A pick in
+  // D or earlier may still commit Y. From D+1 the stream is held, F's abort acknowledge
+  // waits for its broadcast, and neither Y nor S commits.
+  task automatic test_failure_gap();
+    announce("failure gap");
+    for (int variant = 0; variant < 3; variant++) begin
+      for (int offset = -1; offset <= 2; offset++) begin
+        oe_wburst  f;
+        oe_wburst  y;
+        oe_wburst  st;
+        oe_failure record;
+        int        fail_cycle;
+        knobs_quiet();
+        credit_force = 0;
+        bcast_min    = 2;
+        bcast_max    = 2;
+        y            = null;
+        st           = null;
+        f = dir_aw(10 % NS, 1'b0, {pick_line()});
+        f.hold_completion = 1;
+        wait_allocated(f);
+        if (f.ops.size() < f.lines.size()) return;
+        wait_until_sent(f.ops[0]);
+        if (variant != 1) y = dir_aw(10 % NS, 1'b1, {pick_line()});
+        if (variant != 0) st = dir_aw(10 % NS, 1'b0, {pick_line()});
+        if (y != null) begin
+          wait_allocated(y);
+          if (y.ops.size() < y.lines.size()) return;
+          wait_until_ok(y.ops[0]);
+        end
+        if (st != null) begin
+          wait_allocated(st);
+          if (st.ops.size() < st.lines.size()) return;
+          wait_until_ok(st.ops[0]);
+        end
+        f.ops[0].force_status     = 0;
+        f.ops[0].hold_completion  = 0;
+        w_cmp_cycle[f.ops[0].tag] = cycle + 2;
+        fail_cycle                = cycle + 2;
+        step(1 + offset);
+        credit_force = 1;
+        wait_idle("failure gap");
+        record = null;
+        foreach (model.failures[10 % NS][k]) begin
+          if (model.failures[10 % NS][k].write == f.ops[0]) record = model.failures[10 % NS][k];
+        end
+        if (record == null || record.fail_cycle != fail_cycle) begin
+          fail($sformatf("failure gap: write F did not fail in cycle %0d", fail_cycle));
+          continue;
+        end
+        if (f.ops[0].committed || f.ops[0].ack_cycle <= record.broadcast_cycle + 1) begin
+          fail($sformatf("failure gap: F acknowledged in cycle %0d, broadcast in cycle %0d",
+                         f.ops[0].ack_cycle, record.broadcast_cycle));
+        end
+        if (y != null && y.ops[0].committed && y.ops[0].ack_cycle > fail_cycle + 1) begin
+          fail($sformatf("failure gap: relaxed Y committed in cycle %0d after F failed in cycle %0d",
+                         y.ops[0].ack_cycle, fail_cycle));
+        end
+        if (st != null && st.ops[0].committed) begin
+          fail($sformatf("failure gap: strict S committed after F failed in cycle %0d", fail_cycle));
+        end
+        $display("  variant %0d offset %0d: Y %0s, S %0s", variant, offset,
+                 (y == null) ? "none" : (y.ops[0].committed ? "committed" : "aborted"),
+                 (st == null) ? "none" : (st.ops[0].committed ? "committed" : "aborted"));
+      end
+    end
+  endtask
+
+  // DIRECTED: SECOND FAILURE IN A STREAM
+  // W0, W1 and W2 of one stream, oldest first, wait for their completions. W2 fails in
+  // cycle 0, W0 in cycle 1 (an error completion or a failure while waiting) and W1
+  // completes OK in cycle 2. W2's broadcast marks nothing, so W1 loses its commit only
+  // through W0's broadcast, and the stream must stay held until that one has gone too.
+  task automatic test_second_failure();
+    announce("second failure in a stream");
+    for (int variant = 0; variant < 4; variant++) begin
+      oe_wburst  b[3];
+      oe_write   w[3];
+      oe_failure record[3];
+      bit        w1_relaxed;
+      bit        w0_while_waiting;
+      int        start;
+      knobs_quiet();
+      bcast_min        = 2;
+      bcast_max        = 2;
+      w1_relaxed       = (variant % 2) == 0;
+      w0_while_waiting = variant >= 2;
+      for (int k = 0; k < 3; k++) begin
+        b[k] = dir_aw(11 % NS, (k == 1) ? w1_relaxed : 1'b0, {pick_line()});
+        b[k].hold_completion = 1;
+      end
+      for (int k = 0; k < 3; k++) begin
+        wait_allocated(b[k]);
+        if (b[k].ops.size() < b[k].lines.size()) return;
+        w[k] = b[k].ops[0];
+        wait_until_sent(w[k]);
+      end
+      start = cycle + 1;
+      w[2].force_status     = 0;
+      w[2].hold_completion  = 0;
+      w_cmp_cycle[w[2].tag] = start;
+      w[1].force_status     = 1;
+      w[1].hold_completion  = 0;
+      w_cmp_cycle[w[1].tag] = start + 2;
+      if (!w0_while_waiting) begin
+        w[0].force_status     = 0;
+        w[0].hold_completion  = 0;
+        w_cmp_cycle[w[0].tag] = start + 1;
+      end
+      step(1);
+      if (w0_while_waiting) begin
+        w[0].fail_request     = 1;
+        w[0].force_status     = 1;
+        w[0].hold_completion  = 0;
+        w_cmp_cycle[w[0].tag] = start + 6;
+      end
+      wait_idle("second failure in a stream");
+      for (int k = 0; k < 3; k++) begin
+        record[k] = null;
+        foreach (model.failures[11 % NS][m]) begin
+          if (model.failures[11 % NS][m].write == w[k]) record[k] = model.failures[11 % NS][m];
+        end
+      end
+      if (record[2] == null || record[2].fail_cycle != start || record[0] == null
+          || record[0].fail_cycle != start + 1 || record[1] != null) begin
+        fail("second failure: failures not in cycles 0 and 1 as planned");
+        continue;
+      end
+      if (w[1].committed) fail($sformatf("second failure: W1 (relaxed %0b) committed", w1_relaxed));
+      if (w[0].committed || w[2].committed) fail("second failure: a failed write committed");
+      if (w[0].ack_cycle <= record[0].broadcast_cycle + 1) begin
+        fail($sformatf("second failure: W0 acknowledged in cycle %0d, its broadcast in cycle %0d",
+                       w[0].ack_cycle, record[0].broadcast_cycle));
+      end
+      if (w[1].ack_cycle <= record[0].broadcast_cycle + 1) begin
+        fail($sformatf("second failure: W1 acknowledged in cycle %0d, W0's broadcast in cycle %0d",
+                       w[1].ack_cycle, record[0].broadcast_cycle));
       end
     end
   endtask
@@ -1455,6 +1604,8 @@ module tb_order_engine
     test_snapshot_at_completion();
     test_lookup_at_leave();
     test_error_keeps_fence();
+    test_failure_gap();
+    test_second_failure();
     test_id_order();
 
     if (cov_alloc_retire == 0) fail("no allocation in the retire cycle of its stream");
