@@ -348,13 +348,23 @@ A credit grant with a slice of ``NUM_SLICES`` or more is a protocol error.
 Containment
 ===========
 
-Containment keeps the state of every stream (``mkc_stream_state_e``) and a
-failure-pending bit. ``cu_oe_hold[s]`` is the pending bit ORed with any
-``wt_cu_fail`` of stream s in the current cycle, so the engine stops picks and
-fence releases for the stream in the very cycle the failure is seen. Each
-failure queues one abort broadcast, sent registered on ``cu_all_abort``
-(``mkc_abort_t``) one per cycle in arrival order, and the pending bit clears
-the cycle after the stream's last queued broadcast has gone.
+Containment keeps the state of every stream (``mkc_stream_state_e``) and one
+failure-pending bit per write tag. A failure on ``wt_cu_fail`` in cycle D sets
+the bit of its tag from D+1, and the bit clears the cycle after that tag's
+abort broadcast has gone out on ``cu_all_abort`` (``mkc_abort_t``). The
+broadcasts are sent registered, one per cycle, from the lowest pending tag.
+Because every failure has its own bit, a second failure in a stream keeps the
+stream held after the first one's broadcast.
+
+``cu_oe_hold[s]`` is a flop loaded with the OR of the next-cycle pending bits
+of the tags of stream s. The engine therefore stops picks and fence releases
+for the stream from D+1 through the broadcast cycle, and no path runs from
+the fabric decode through the write tracker and containment into the commit
+pick in one cycle.
+The failure cycle D itself is not held. The failing write cannot be picked in
+D, because its completion flags show from D+1, and a strict younger write
+waits for it in its age row. A relaxed younger write picked in D commits,
+which *Mackerel-IOCU interface* allows (section "Write failure").
 
 The timeout wheel keeps a coarse deadline per tracker, written on the first
 send as the coarse time (cycle count shifted right by ``TICK_SHIFT``) plus the
@@ -505,7 +515,7 @@ Signals between units
      - cu to fe, rg
      - Stream states
    * - ``cu_oe_hold``
-     - vector
+     - vector, registered
      - cu to oe
      - Stream has a failure not yet broadcast
    * - ``cu_all_abort``
@@ -544,8 +554,9 @@ followed by strict write B of one stream, both with OK completions:
        already was in t+1).
 
 One stream therefore commits a line every cycle. A failure seen in cycle t
-holds the stream in that same cycle, so the last commit of the stream that can
-still leave is the one picked in t-1.
+holds the stream from t+1, so the last commit of the stream that can still
+leave is the one picked in t. For an error completion at the port in cycle F,
+t is F+1, and that commit is at the port in F+3 at the latest.
 
 RAMs
 ====
@@ -603,7 +614,8 @@ The deep logic gets a stage of its own in every case.
    * - Commit pick
      - A masked reduce of each 64-bit row, then a 64-way pick, about 2 ns.
        The per-tracker hold bit is expanded from the stream hold vector ahead
-       of the pick.
+       of the pick. The hold vector comes straight from a flop in containment,
+       so no failure decode shares the cycle.
    * - Hazard CAM
      - Two 42-bit compares against up to 256 entries and against each other,
        then the tail match and predecessor encode, in one stage.

@@ -1064,8 +1064,12 @@ with a buffer double-bit error is at ``fab_txdat``, or the cycle a timeout
 fires (which lies in the window given in `Timeouts`_). The bridge keeps these
 limits:
 
+* F+1 is the last cycle in which the bridge can pick an acknowledge of a write
+  of the stream, or release a waiting strict read burst of the stream to be
+  read from the fabric. Picks and releases for the stream resume only after
+  the abort has marked every younger write.
 * No acknowledge with commit for a younger write of the stream is at the port
-  in cycle F+3 or later. Commits up to F+2 are allowed, because the bridge may
+  in cycle F+4 or later. Commits up to F+3 are allowed, because the bridge may
   already have picked them.
 * An AW or AR of the stream accepted in cycle F+4 or later is answered without
   the fabric. For one accepted between F and F+3 the outcome is free within

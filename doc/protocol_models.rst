@@ -173,8 +173,9 @@ Each cycle takes these inputs, in every combination the state allows:
 
 The cycle then does the following, as the interface states it:
 
-* ``cu_oe_hold`` is failure-pending or a failure seen in this cycle.
-  Failure-pending stays set through the broadcast cycle and one more.
+* ``cu_oe_hold`` is failure-pending, which a failure sets from the cycle after
+  it is seen. Failure-pending stays set through the broadcast cycle and one
+  more.
 * Commit candidates hold an OK completion, are not picked or held, and are
   relaxed or have a row clear of unpicked writes. Abort candidates hold a
   completion and are failed or aborted.
@@ -205,8 +206,9 @@ Checks
        stream in two consecutive cycles.
    * - Nothing commits after an older write of the stream failed (design
        review R9)
-     - Asserted at every commit pick. A failure counts from the cycle it is
-       seen.
+     - Asserted at every commit pick. A failure counts from the cycle after
+       it is seen, and a cover requires a commit picked in the failure cycle
+       itself.
    * - A fenced read releases only over OK completions
      - At release, every write of the stream that was live at the snapshot must
        hold an OK completion, and none may have retired without commit.
@@ -270,8 +272,9 @@ Message level:
 6. A write can fail only before its completion is taken. Once every older write
    of a stream holds an OK completion, none of them can fail any more, so a
    strict read released then never needs SLVERR and every commit is final.
-7. A failure counts from the moment the bridge sees it. A relaxed write picked
-   before that moment stays committed.
+7. A failure counts from the moment the bridge acts on it, which in the RTL
+   is the cycle after the failure is decoded. A relaxed write picked before
+   that moment stays committed.
 8. The flag guarantee holds only for a strict flag. A relaxed flag can become
    visible before its data.
 9. An op of a stream accepted while it is contained, or not yet split when the
@@ -326,12 +329,12 @@ margin to the 300-second limit.
      - 2 streams, 2 slices, 3 write and 1 read tracker, 5 ops, 2 failures, 1
        retry
      - 3,328,046
-     - 52 to 101 s
+     - 52 to 110 s
      - no error, every cover hit
    * - commit_pipeline
      - 1 stream, 3 tags, 1 fence entry, 1 failure queued
-     - 399,254
-     - 25 to 68 s
+     - 453,206
+     - 117 s
      - no error, every cover hit
 
 Larger sizes were run by hand while the models were written. The message model
@@ -377,7 +380,7 @@ below was one edit to a model, run once.
      - No failure-pending bit
      - commit after an older write of the stream failed
    * - cycle
-     - Hold without the failure of the current cycle
+     - Hold one cycle late, from the second cycle after the failure
      - commit after an older write of the stream failed (case 3)
    * - cycle
      - Allocation allowed in the broadcast cycle
@@ -419,11 +422,13 @@ show what the ordering engine bench must provoke.
    place of the younger write, and with an abort acknowledge, where a slice
    that served the request early would expose data that is about to be
    restored.
-3. Failure and relaxed commit in one cycle (design review R9). In one stream a
-   strict write W1 is waiting for its completion and a younger relaxed write W2
-   holds an OK completion. W1's error completion reaches the write tracker in
-   the cycle in which W2 would be picked. Expected: W2 is not picked in that
-   cycle or later and acknowledges abort. At the port this is the limit of
+3. Failure and relaxed commit around the failure cycle (design review R9). In
+   one stream a strict write W1 is waiting for its completion and a younger
+   relaxed write W2 holds an OK completion. W1's error completion reaches the
+   write tracker in cycle D. Expected: W2 may still be picked in D, and is not
+   picked in D+1 or later, where it acknowledges abort. With the hold one cycle
+   late, W1's own abort acknowledge is picked in D+1 before its broadcast,
+   which then finds no younger write to mark. At the port this is the limit of
    section Write failure of *Mackerel-IOCU interface*.
 4. Allocation in the broadcast cycle. Strict write W1 and relaxed write W2 are
    in one stream. W2 gets an error completion and the broadcast goes out in the

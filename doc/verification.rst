@@ -53,7 +53,7 @@ The three invariants each have a scoreboard:
 * Within each stream, the order of commit acknowledges at the homes equals an
   order the reference model allows.
 * No acknowledge with commit for a younger write of a stream is at the port in
-  cycle F+3 or later after a failure presented in cycle F.
+  cycle F+4 or later after a failure presented in cycle F.
 * Every accepted AW gets exactly one B and every accepted AR exactly ARLEN+1 R
   beats, and nothing is answered that was not accepted.
 
@@ -214,7 +214,7 @@ Requirements and tests
      - Injected flips, model responses and counters
      - ``frontend_*`` (write buffer); read buffer not yet written
    * - A failure aborts every younger uncommitted write
-     - Failure scoreboard, F+2 rule
+     - Failure scoreboard, F+3 rule
      - not yet written
    * - Contained stream answers SLVERR without the fabric
      - Model responses, no fabric message for the stream

@@ -67,7 +67,7 @@ make lint test elab
 | `make test` | unit and top-level tests listed in `dv/tests.list`, on fixed seeds |
 | `make elab` | Yosys reads the design through slang and checks for latches, loops and drivers |
 | `make model` | the rumur protocol models (outside CI) |
-| `make formal` | SymbiYosys proofs on the ordering engine at 4 write and 4 read trackers and 2 streams (outside CI) |
+| `make formal` | SymbiYosys proofs on the ordering engine and the failure hold of the containment unit at 4 write and 4 read trackers and 2 streams (outside CI) |
 | `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each applied to a copy of the tree (outside CI) |
 | `make synth` | the default design through Yosys with the ASAP7 libraries, timed at 333 MHz (outside CI) |
 
@@ -87,8 +87,8 @@ Figures from the runs named in the last column. Each figure names the make targe
 | failing completion to interrupt | 16 cycles | not measured yet | |
 | default design at 333 MHz, ASAP7, before placement | no negative slack | worst setup slack -0.134 ns at the slow corner (780 endpoints, all in the ordering engine), worst hold slack -0.002 ns at the fast corner (flops into the register-file macros, before clock tree and hold repair), 430,827 cells, 63,704 um2, 49 minutes | `make synth` |
 | message model (2 streams, 2 slices, 3 write tags, 1 read tag) | no error, no deadlock | 3,328,046 states, no error | `make model` |
-| commit pipeline cycle model (1 stream, 3 tags, 1 fence entry) | no error, no deadlock | 399,254 states, no error | `make model` |
-| ordering engine: age rows, abort vector, commit pick, fence bits, line CAM | proved | all pass by k-induction at depth 1 (4 write and 4 read trackers, 2 streams) | `make formal` |
+| commit pipeline cycle model (1 stream, 3 tags, 1 fence entry) | no error, no deadlock | 453,206 states, no error | `make model` |
+| ordering engine: age rows, abort vector, commit pick, no commit after an older failure, fence bits, line CAM; containment: failure hold and abort queue | proved | all pass by k-induction at depth 1 (4 write and 4 read trackers, 2 streams), every cover reached | `make formal` |
 
 The first synthesis run gave -0.293 ns on a chain through five units; registering the timeout compare in the containment unit cut it, and the second run above is the best figure so far.
 
@@ -131,7 +131,7 @@ Not yet built or not yet run:
   home obligation is in the specification, and the home model does not yet hold requests on it.
 - The mutant table (`dv/mutants/table.tsv`, 30 deliberate test bugs, 15 in control logic) is
   drawn but has not been run, and no unit's share is in CI yet. `make formal` runs
-  outside CI and covers only the ordering engine. `make coverage` and `make pnr` do not exist yet.
+  outside CI and covers only the ordering engine and the containment unit's failure hold. `make coverage` and `make pnr` do not exist yet.
 - An error completion of a write that was already aborted counts as a new failure, so after a
   re-enable it can contain the stream again and abort writes accepted since.
 - A log record that waits in its holding register reads its line address when it enters the
