@@ -339,9 +339,10 @@ margin to the 300-second limit.
 
 Larger sizes were run by hand while the models were written. The message model
 passed with 2 write trackers, 2 failures and 2 retries (1,139,962 states) and
-with 3 write trackers, 1 failure and 2 retries (1,803,927 states). The cycle
-model passed with 2 failures queued (782,582 states, 61 to 261 s depending on
-the load) and with 2 streams of 2 tags (71,728 states). With 2 streams of 3
+with 3 write trackers, 1 failure and 2 retries (1,803,927 states). With the
+registered hold, the cycle model passed with 2 failures queued (836,534 states,
+236 s), which covers a second failure in a stream whose first broadcast is
+still pending, and with 2 streams of 2 tags (74,608 states). With 2 streams of 3
 tags it had explored over 2 million states after nine minutes and was stopped,
 so the default keeps one stream. Liveness properties in rumur's own form took
 longer than the whole safety run, and the drain rules of the cycle model replace
