@@ -16,7 +16,14 @@ SLACKS = ["setup_wns", "setup_tns", "hold_wns", "hold_tns"]
 REQUIRED = ["period_ps", "cells", "area_um2", "flops", "latches"] + [
     f"{slack} {corner}" for corner in CORNERS for slack in SLACKS
 ]
+WORST_PATHS = {"setup": "WC", "hold": "BC"}
+REQUIRED += [f"worst_{kind}_path {corner}" for kind, corner in WORST_PATHS.items()]
 ENDPOINT_FILES = {"setup": "endpoints_setup_WC.txt", "hold": "endpoints_hold_BC.txt"}
+HIERARCHY_FILE = "synth_hierarchy.txt"
+REGISTER_FILE = "synth_registers.txt"
+# Arrays above this size belong behind the RAM wrapper unless the design notes say otherwise.
+ARRAY_LIMIT_BITS = 4096
+LARGEST_REGISTERS = 12
 STEP_LOGS = ["1_1_yosys_canonicalize.log", "1_2_yosys.log", "1_synth.log"]
 WORST_COUNT = 10
 
@@ -32,15 +39,21 @@ def unit_of(pin):
 def read_summary(path):
     values = {}
     macros = {}
+    paths = {}
     for line in path.read_text().splitlines():
         words = line.split()
-        if len(words) == 3 and words[0] == "macro":
+        if len(words) == 7 and words[0].startswith("worst_"):
+            key = f"{words[0]} {words[1]}"
+            values[key] = words[2]
+            paths[key] = {"start": words[3], "end": words[4], "cells": words[5],
+                          "crossed": words[6].split(",")}
+        elif len(words) == 3 and words[0] == "macro":
             macros[words[1]] = words[2]
         elif len(words) == 3:
             values[f"{words[0]} {words[1]}"] = words[2]
         elif len(words) == 2:
             values[words[0]] = words[1]
-    return values, macros
+    return values, macros, paths
 
 
 def read_endpoints(path):
@@ -50,6 +63,45 @@ def read_endpoints(path):
         if len(words) == 3:
             rows.append((float(words[0]), words[1], words[2]))
     return rows
+
+
+def read_hierarchy(path):
+    levels = {}
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) == 5:
+            levels[words[0]] = {"cells": int(words[1]), "flops": int(words[2]),
+                                "area": float(words[3]), "macros": int(words[4])}
+    return levels
+
+
+def read_registers(path):
+    rows = []
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) == 2:
+            rows.append((int(words[0]), words[1]))
+    return sorted(rows, reverse=True)
+
+
+def print_levels(title, levels, names, total):
+    print(f"{title:44}{'cells':>9}{'share':>7}{'flops':>8}{'area um2':>10}{'macros':>7}")
+    for name in names:
+        level = levels[name]
+        share = 100.0 * level["cells"] / total if total else 0.0
+        print(f"{name:44}{level['cells']:>9}{share:>6.1f}%{level['flops']:>8}"
+              f"{level['area']:>10.1f}{level['macros']:>7}")
+
+
+def check_hierarchy(levels, values):
+    problems = []
+    top = levels.get("top")
+    if top is None or str(top["cells"]) != values.get("cells"):
+        problems.append("hierarchy total differs from the cell count")
+    for unit in UNITS:
+        if levels.get(unit, {}).get("cells", 0) == 0:
+            problems.append(f"no cells under {unit}")
+    return problems
 
 
 def seconds(text):
@@ -96,7 +148,7 @@ def main():
         print(f"FAIL synth: {summary} is missing")
         return 1
 
-    values, macros = read_summary(summary)
+    values, macros, paths = read_summary(summary)
     missing = []
     for key in REQUIRED:
         try:
@@ -112,6 +164,16 @@ def main():
         if not endpoints[kind]:
             missing.append(name)
 
+    hierarchy_path = reports / HIERARCHY_FILE
+    levels = read_hierarchy(hierarchy_path) if hierarchy_path.exists() else {}
+    if not levels:
+        missing.append(HIERARCHY_FILE)
+    register_path = reports / REGISTER_FILE
+    registers = read_registers(register_path) if register_path.exists() else []
+    if not registers:
+        missing.append(REGISTER_FILE)
+    problems = check_hierarchy(levels, values) if levels else []
+
     # DESIGN
     timing = run_time(logs)
     if timing:
@@ -126,6 +188,31 @@ def main():
     for corner in CORNERS:
         row = [ns(values.get(f"{slack} {corner}", "nan")) for slack in SLACKS]
         print(f"{corner:8}{row[0]:>12}{row[1]:>14}{row[2]:>12}{row[3]:>14}")
+
+    # WORST PATHS
+    for key, path in paths.items():
+        kind = key.split("_")[1]
+        print(f"worst {kind} path at {key.split()[1]}: slack {ns(values[key])} ns, "
+              f"{path['cells']} cells")
+        print(f"  from {path['start']}")
+        print(f"  to   {path['end']}")
+        print(f"  through {' -> '.join(path['crossed'])}")
+
+    # AREA
+    total = levels.get("top", {}).get("cells", 0)
+    units = [unit for unit in UNITS if unit in levels]
+    if total:
+        levels["outside the units"] = {
+            key: levels["top"][key] - sum(levels[unit][key] for unit in units)
+            for key in ("cells", "flops", "area", "macros")}
+        units.append("outside the units")
+    print_levels("unit", levels, ["top"] + units, total)
+    blocks = sorted(name for name in levels if "/" in name)
+    print_levels("block (kept hierarchy)", levels, blocks, total)
+    print(f"largest registers in flops (bits), limit {ARRAY_LIMIT_BITS} bits")
+    for bits, name in registers[:LARGEST_REGISTERS]:
+        flag = "  over the limit" if bits > ARRAY_LIMIT_BITS else ""
+        print(f"  {bits:>7}  {name}{flag}")
 
     # UNITS
     print(f"{'unit':16}{'setup WNS WC':>14}{'failing setup':>15}{'failing hold BC':>17}")
@@ -152,6 +239,9 @@ def main():
 
     if missing:
         print("FAIL synth: no figure for " + ", ".join(missing))
+        return 1
+    if problems:
+        print("FAIL synth: " + ", ".join(problems))
         return 1
     print("PASS synth: every report section present")
     return 0

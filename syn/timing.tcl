@@ -19,6 +19,9 @@ proc endpoint_line {path_end} {
 puts $summary "period_ps [ps [get_property [get_clocks clk] period]]"
 
 # CELLS AND AREA
+# Every cell is counted against each hierarchy level above it, so a row
+# includes the submodules that Yosys kept. Flops are grouped by register name
+# to find the arrays that stayed in flops.
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set cells 0
@@ -26,17 +29,46 @@ set area 0.0
 set flops 0
 set latches 0
 array set macros {}
+array set level_cells {}
+array set level_flops {}
+array set level_area {}
+array set level_macros {}
+array set register_bits {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   set name [$master getName]
+  set cell_area [expr {double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  set is_flop 0
+  set is_macro 0
   incr cells
-  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  set area [expr {$area + $cell_area}]
   if {[$master isBlock]} {
     incr macros($name)
+    set is_macro 1
   } elseif {[string match *DFF* $name]} {
     incr flops
+    set is_flop 1
   } elseif {[string match DHL* $name] || [string match DLL* $name]} {
     incr latches
+  }
+
+  set path [split [string map {\\ {}} [$inst getName]] /]
+  set levels [list top]
+  for {set depth 1} {$depth < [llength $path]} {incr depth} {
+    lappend levels [join [lrange $path 0 [expr {$depth - 1}]] /]
+  }
+  foreach level $levels {
+    incr level_cells($level)
+    incr level_flops($level) $is_flop
+    incr level_macros($level) $is_macro
+    set level_area($level) [expr {[info exists level_area($level)] ? $level_area($level) + $cell_area : $cell_area}]
+  }
+
+  if {$is_flop} {
+    set register [lindex $path end]
+    regsub {\$_.*$} $register {} register
+    regsub {(\[[0-9]+\])+$} $register {} register
+    incr register_bits([join [lreplace $path end end $register] /])
   }
 }
 puts $summary "cells $cells"
@@ -46,6 +78,19 @@ puts $summary "latches $latches"
 foreach name [lsort [array names macros]] {
   puts $summary "macro $name $macros($name)"
 }
+
+set hierarchy [open $reports/synth_hierarchy.txt w]
+foreach level [lsort [array names level_cells]] {
+  puts $hierarchy [format "%s %d %d %.3f %d" $level $level_cells($level) $level_flops($level) \
+    $level_area($level) $level_macros($level)]
+}
+close $hierarchy
+
+set registers [open $reports/synth_registers.txt w]
+foreach register [array names register_bits] {
+  puts $registers "$register_bits($register) $register"
+}
+close $registers
 
 # SLACK PER CORNER
 foreach scene $::env(CORNERS) {
@@ -70,6 +115,38 @@ foreach {kind delay scene} {setup max WC hold min BC} {
     puts $endpoints [endpoint_line $path_end]
   }
   close $endpoints
+}
+
+# WORST PATHS
+# One line per path with the hierarchy levels it passes through, in order.
+proc level_of {pin} {
+  set path [split [get_full_name $pin] /]
+  if {[llength $path] <= 2} {
+    return top
+  }
+  return [join [lrange $path 0 end-2] /]
+}
+
+foreach {kind delay scene} {setup max WC hold min BC} {
+  set path_end [lindex [find_timing_paths -scenes $scene -path_delay $delay \
+    -group_path_count 1 -sort_by_slack] 0]
+  if {$path_end eq ""} {
+    continue
+  }
+  set crossed {}
+  set cells_on_path {}
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    set level [level_of $pin]
+    if {[lindex $crossed end] ne $level} {
+      lappend crossed $level
+    }
+    set owner [file dirname [get_full_name $pin]]
+    if {$owner ne "." && [lindex $cells_on_path end] ne $owner} {
+      lappend cells_on_path $owner
+    }
+  }
+  puts $summary "worst_${kind}_path $scene [endpoint_line $path_end] [llength $cells_on_path] [join $crossed ,]"
 }
 
 close $summary
