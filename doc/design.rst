@@ -589,6 +589,156 @@ row and stacked in depth.
 The macro output arrives about 0.22 ns after the clock and is registered
 before SECDED decode.
 
+Area
+====
+
+The figures below come from one ``make synth`` run of the default
+configuration, before placement. Yosys keeps the hierarchy of every module
+above about 1,000 NAND2 equivalents and flattens smaller ones (FIFOs of a few
+entries, arbiters, the tracker line modules) into their parent, where they are
+counted. The read tracker's own logic falls under that size, so its kept
+submodules are counted under it by their instance path. Area is the sum of the
+cell footprints, macros included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 14 18 18
+
+   * - Unit
+     - Cells
+     - Flops
+     - Area (um2)
+     - Macros
+   * - Front end
+     - 67,613
+     - 11,241
+     - 12,027
+     - 11
+   * - Ordering engine
+     - 126,178
+     - 20,557
+     - 18,440
+     - 0
+   * - Write tracker
+     - 35,209
+     - 4,007
+     - 4,495
+     - 0
+   * - Read tracker
+     - 102,500
+     - 13,761
+     - 16,349
+     - 9
+   * - Fabric port
+     - 36,749
+     - 4,373
+     - 4,857
+     - 0
+   * - Containment
+     - 58,197
+     - 5,637
+     - 6,960
+     - 0
+   * - Registers
+     - 5,781
+     - 675
+     - 726
+     - 0
+   * - Whole design
+     - 432,259
+     - 60,251
+     - 63,861
+     - 20
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 16 20
+
+   * - Block
+     - Cells
+     - Flops
+     - Area (um2)
+   * - Read burst table
+     - 56,890
+     - 7,230
+     - 7,688
+   * - Read fence, with the fence queue and relaxed FIFO
+     - 40,897
+     - 6,916
+     - 5,754
+   * - Write buffer, with the macros and SECDED decode
+     - 35,168
+     - 6,281
+     - 7,093
+   * - Hazard CAM
+     - 32,144
+     - 1,600
+     - 4,593
+   * - Return reorder, with the R queue
+     - 22,100
+     - 3,707
+     - 2,992
+   * - Age matrix
+     - 19,604
+     - 4,096
+     - 2,962
+   * - Write burst table
+     - 19,394
+     - 2,457
+     - 2,599
+   * - Read tag table
+     - 17,967
+     - 2,247
+     - 2,266
+   * - Read deadlines
+     - 13,849
+     - 1,839
+     - 1,749
+   * - Fence queue
+     - 11,012
+     - 1,520
+     - 1,480
+   * - Retry lists
+     - 10,563
+     - 2,120
+     - 1,581
+   * - Write deadlines
+     - 9,731
+     - 1,229
+     - 1,224
+
+About 61% of the flops hold what the architecture asks for: the age matrix,
+the hazard CAM, the line address and stream of every tracker, the tag table,
+the write tracker lines, the deadlines, the read fence and both burst tables.
+The next largest group is the mask, poison and stream kept per write tag in
+the write buffer (4,928 flops), followed by the W skid buffer, the R queue and
+the retry lists.
+
+No single register array in flops is over 4,096 bits at the default
+configuration. The arrays that reach the limit are listed below with the
+reason they are not behind ``mkc_ram_1r1w``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Array
+     - Bits
+     - Reason it is in flops
+   * - Age matrix rows
+     - 4,096
+     - Every row is reduced in every cycle for the commit and abort picks.
+   * - Write buffer masks, with poison and stream
+     - 4,928
+     - None. It is written once per line and read through one port per
+       cycle, so it should move behind the RAM wrapper.
+   * - Line addresses of the read trackers
+     - 4,032
+     - Every entry is compared in every cycle by the hazard CAM.
+
+At 128 trackers the age matrix grows to 16,384 bits, the write buffer masks to
+8,192 and the read line addresses to 5,376, and only the masks can move.
+
 Timing at 3.0 ns
 ================
 

@@ -24,6 +24,7 @@ REGISTER_FILE = "synth_registers.txt"
 # Arrays above this size belong behind the RAM wrapper unless the design notes say otherwise.
 ARRAY_LIMIT_BITS = 4096
 LARGEST_REGISTERS = 12
+BLOCK_MIN_CELLS = 2000
 STEP_LOGS = ["1_1_yosys_canonicalize.log", "1_2_yosys.log", "1_synth.log"]
 WORST_COUNT = 10
 
@@ -207,8 +208,9 @@ def main():
             for key in ("cells", "flops", "area", "macros")}
         units.append("outside the units")
     print_levels("unit", levels, ["top"] + units, total)
-    blocks = sorted(name for name in levels if "/" in name)
-    print_levels("block (kept hierarchy)", levels, blocks, total)
+    blocks = sorted(name for name in levels
+                    if "/" in name and levels[name]["cells"] >= BLOCK_MIN_CELLS)
+    print_levels(f"block of {BLOCK_MIN_CELLS} cells or more", levels, blocks, total)
     print(f"largest registers in flops (bits), limit {ARRAY_LIMIT_BITS} bits")
     for bits, name in registers[:LARGEST_REGISTERS]:
         flag = "  over the limit" if bits > ARRAY_LIMIT_BITS else ""

@@ -18,6 +18,23 @@ proc endpoint_line {path_end} {
 # CLOCK
 puts $summary "period_ps [ps [get_property [get_clocks clk] period]]"
 
+# HIERARCHY
+# Yosys flattens modules below its size threshold and writes their instance
+# path into the names with dots, so a unit whose own logic is small shows up
+# as u_rd_tracker.u_burst_table. Those dots count as levels. A flop keeps its
+# register name, so a flop of a flattened unit is found from its own name.
+proc levels_of {path} {
+  set levels {}
+  foreach part [lrange $path 0 end-1] {
+    lappend levels {*}[split $part .]
+  }
+  set leaf [lindex $path end]
+  if {[llength $path] == 1 && [string match {u_*.*} $leaf]} {
+    lappend levels [lindex [split $leaf .] 0]
+  }
+  return $levels
+}
+
 # CELLS AND AREA
 # Every cell is counted against each hierarchy level above it, so a row
 # includes the submodules that Yosys kept. Flops are grouped by register name
@@ -53,9 +70,10 @@ foreach inst [$block getInsts] {
   }
 
   set path [split [string map {\\ {}} [$inst getName]] /]
+  set hierarchy [levels_of $path]
   set levels [list top]
-  for {set depth 1} {$depth < [llength $path]} {incr depth} {
-    lappend levels [join [lrange $path 0 [expr {$depth - 1}]] /]
+  for {set depth 1} {$depth <= [llength $hierarchy]} {incr depth} {
+    lappend levels [join [lrange $hierarchy 0 [expr {$depth - 1}]] /]
   }
   foreach level $levels {
     incr level_cells($level)
@@ -120,11 +138,11 @@ foreach {kind delay scene} {setup max WC hold min BC} {
 # WORST PATHS
 # One line per path with the hierarchy levels it passes through, in order.
 proc level_of {pin} {
-  set path [split [get_full_name $pin] /]
-  if {[llength $path] <= 2} {
+  set hierarchy [levels_of [lrange [split [get_full_name $pin] /] 0 end-1]]
+  if {[llength $hierarchy] == 0} {
     return top
   }
-  return [join [lrange $path 0 end-2] /]
+  return [join $hierarchy /]
 }
 
 foreach {kind delay scene} {setup max WC hold min BC} {

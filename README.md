@@ -85,12 +85,12 @@ Figures from the runs named in the last column. Each figure names the make targe
 | strict reads and writes in one stream at once | 0.66 lines per cycle each way | writes 0.698, reads 0.595 (missed) | `make test` (`top_mixed_throughput_default`) |
 | commit rate of the ordering engine with every completion present | 1 line per cycle | 1.000 at 8, 32, 64 and 128 write trackers | `make test` (`order_engine_*`) |
 | failing completion to interrupt | 16 cycles | not measured yet | |
-| default design at 333 MHz, ASAP7, before placement | no negative slack | worst setup slack -0.134 ns at the slow corner (780 endpoints, all in the ordering engine), worst hold slack -0.002 ns at the fast corner (flops into the register-file macros, before clock tree and hold repair), 430,827 cells, 63,704 um2, 49 minutes | `make synth` |
+| default design at 333 MHz, ASAP7, before placement | no negative slack | worst setup slack -0.128 ns at the slow corner (738 endpoints, all in the ordering engine, worst path from the fabric port's RX decode through the write tracker and containment into the read fence FIFO), worst hold slack -0.002 ns at the fast corner (flops into the register-file macros, before clock tree and hold repair), 432,259 cells, 63,861 um2, 87 minutes on a shared machine (cells per unit in *Mackerel-IOCU design*, section "Area") | `make synth` |
 | message model (2 streams, 2 slices, 3 write tags, 1 read tag) | no error, no deadlock | 3,328,046 states, no error | `make model` |
 | commit pipeline cycle model (1 stream, 3 tags, 1 fence entry) | no error, no deadlock | 399,254 states, no error | `make model` |
 | ordering engine: age rows, abort vector, commit pick, fence bits, line CAM | proved | all pass by k-induction at depth 1 (4 write and 4 read trackers, 2 streams) | `make formal` |
 
-The first synthesis run gave -0.293 ns on a chain through five units; registering the timeout compare in the containment unit cut it, and the second run above is the best figure so far.
+The first synthesis run gave -0.293 ns on a chain through five units; registering the timeout compare in the containment unit cut it, and the third run, above, is the best figure so far.
 
 ## Known issues
 
@@ -113,7 +113,7 @@ Missed targets (each is the requirements' figure, measured by `make test`):
   against 0.75; a tracker lives 89.2 cycles where the budget allows about 83.
 - `top_mixed_throughput_default`: strict reads reach 0.595 lines per cycle against 0.66 while
   writes reach 0.698; a strict read burst waits about 259 cycles from AR to its first request.
-- `make synth`: worst setup slack -0.134 ns at the slow corner after two attempts. Every failing
+- `make synth`: worst setup slack -0.128 ns at the slow corner. Every failing
   endpoint is in the ordering engine, on the path from a decoded fabric completion through the
   failure hold into the read fence FIFOs. Hold at the fast corner misses by 0.002 ns into the
   register-file macros, which the clock tree and hold repair of a layout would address.
