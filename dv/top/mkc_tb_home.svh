@@ -101,6 +101,15 @@ class mkc_tb_home;
   int              requests_seen;
   int              blocked_waits;
 
+  // DIRECTED OVERRIDES
+  // Set by directed tests for the next transaction on a line, on top of the random knobs.
+  int              refuse_line[longint];       // refusals still to give
+  int              wr_latency_line[longint];   // completion this many cycles after the request
+  longint          wr_complete_at[longint];    // completion in this cycle, if later than the data
+  int              cmp_status_line[longint];   // status of the next completion
+  int              rd_latency_line[longint];   // read data this many cycles after the request
+  bit              drop_line[longint];         // never answer the next transaction
+
   function new(mkc_tb_config config_value, mkc_tb_memory memory_value, mkc_tb_ref_model ref_value);
     cfg       = config_value;
     memory    = memory_value;
@@ -249,7 +258,7 @@ class mkc_tb_home;
     txn.opcode    = req.opcode;
 
     // refusal
-    if (!req.reserved && mkc_tb_chance(cfg.retry_permille)) begin
+    if (!req.reserved && (mkc_tb_chance(cfg.retry_permille) || take_refusal(txn.line_addr))) begin
       longint retry_due;
       longint grant_due;
       if (cfg.grant_first) begin
@@ -289,14 +298,19 @@ class mkc_tb_home;
       if (mkc_tb_chance(cfg.cmp_error_permille)) begin
         txn.status = mkc_tb_percent(50) ? FAB_DATA_ERR : FAB_NONDATA_ERR;
       end
-      txn.dropped = mkc_tb_chance(cfg.drop_permille);
+      txn.dropped = mkc_tb_chance(cfg.drop_permille) || take_drop(txn.line_addr);
       late        = !txn.dropped && mkc_tb_chance(cfg.late_permille);
       if (late) txn.cmp_due += cfg.late_cycles;
+      late = late || override_write(txn, now);
       if (txn.dropped || late) ref_model.response_delayed(txn.tag, txn.dropped ? -1 : txn.cmp_due, now);
     end else begin
       longint due = now + mkc_tb_range(cfg.rd_latency_min[slice], cfg.rd_latency_max[slice]);
       int     first_row = (cfg.rows_per_line > 1) ? mkc_tb_range(0, 1) : 0;
-      txn.dropped = mkc_tb_chance(cfg.drop_permille);
+      if (rd_latency_line.exists(txn.line_addr)) begin
+        due = now + rd_latency_line[txn.line_addr];
+        rd_latency_line.delete(txn.line_addr);
+      end
+      txn.dropped = mkc_tb_chance(cfg.drop_permille) || take_drop(txn.line_addr);
       if (!txn.dropped && mkc_tb_chance(cfg.late_permille)) due += cfg.late_cycles;
       if (txn.dropped || due > now + cfg.rd_latency_max[slice]) begin
         ref_model.response_delayed(txn.tag, txn.dropped ? -1 : due, now);
@@ -315,6 +329,40 @@ class mkc_tb_home;
         push_message(2, message);
       end
     end
+  endfunction
+
+  function bit take_drop(longint line);
+    if (!drop_line.exists(line)) return 0;
+    drop_line.delete(line);
+    return 1;
+  endfunction
+
+  function bit take_refusal(longint line);
+    if (!refuse_line.exists(line)) return 0;
+    if (--refuse_line[line] <= 0) refuse_line.delete(line);
+    return 1;
+  endfunction
+
+  // Returns 1 when the completion now lies beyond the usual latency, so the model can place
+  // its timeout window.
+  function bit override_write(mkc_tb_home_txn txn, longint now);
+    longint line = txn.line_addr;
+    bit     moved = 0;
+    if (cmp_status_line.exists(line)) begin
+      txn.status = cmp_status_line[line];
+      cmp_status_line.delete(line);
+    end
+    if (wr_latency_line.exists(line)) begin
+      txn.cmp_due = now + wr_latency_line[line];
+      wr_latency_line.delete(line);
+      moved = 1;
+    end
+    if (wr_complete_at.exists(line)) begin
+      txn.cmp_due = wr_complete_at[line];
+      wr_complete_at.delete(line);
+      moved = 1;
+    end
+    return moved && !txn.dropped && txn.cmp_due > now + cfg.wr_latency_max[txn.slice];
   endfunction
 
   // DATA

@@ -1,11 +1,15 @@
+typedef class mkc_tb_ref_model;
+
 class mkc_tb_observer;
-  mkc_tb_config cfg;
-  mkc_tb_memory memory;
+  mkc_tb_config    cfg;
+  mkc_tb_memory    memory;
+  mkc_tb_ref_model ref_model;
   longint       flag_lines[$];
   longint       last_flag_age[longint];
   int           checked_version[longint];
   int           polls;
   int           flags_checked;
+  int           deps_excused;
 
   function new(mkc_tb_config config_value, mkc_tb_memory memory_value);
     cfg    = config_value;
@@ -49,6 +53,10 @@ class mkc_tb_observer;
     mkc_tb_line_state state = memory.get(data_op.line_addr);
     line_data_t       visible = state.blocked ? state.saved : state.data;
     line_mask_t       overwritten = '0;
+    if (data_op.version < 0 && lost_before_reenable(flag, data_op)) begin
+      deps_excused++;
+      return;
+    end
     if (data_op.version < 0) begin
       mkc_tb_error($sformatf("CPU sees %s but not %s written before it", flag.describe(),
                              data_op.describe()));
@@ -62,5 +70,13 @@ class mkc_tb_observer;
                              flag.describe(), data_op.line_addr, data_op.describe(), visible,
                              data_op.data));
     end
+  endfunction
+
+  // Software that re-enables a stream accepts that writes lost to the containment stay lost, so
+  // a flag accepted after the re-enable may cover them. A flag of the same episode may not.
+  function bit lost_before_reenable(mkc_tb_line_op flag, mkc_tb_line_op data_op);
+    if (ref_model == null || data_op.committed) return 0;
+    if (!ref_model.write_may_be_lost(data_op)) return 0;
+    return ref_model.reenable_between(data_op.stream, data_op.burst.addr_cycle, flag.burst.addr_cycle) >= 0;
   endfunction
 endclass

@@ -3,6 +3,22 @@ class mkc_tb_failure;
   longint        low;        // failure cycle F lies in [low, high]
   longint        high;
   bit            definite;
+  longint        reenable = 64'h7FFF_FFFF_FFFF_FFFF;  // first re-enable access from F on
+endclass
+
+// One error log record, as predicted or as read from LOG_HEAD0 to LOG_HEAD2
+class mkc_tb_log_record;
+  int     kind;
+  int     stream;
+  bit     tag_valid;
+  int     tag;
+  longint line_addr;
+  longint cycle;
+
+  function string describe();
+    return $sformatf("type %0d stream %0d tag valid %0d tag %0d line 0x%0h", kind, stream, tag_valid,
+                     tag, line_addr);
+  endfunction
 endclass
 
 class mkc_tb_stream_event;
@@ -42,6 +58,14 @@ class mkc_tb_ref_model;
   mkc_tb_config  cfg;
   mkc_tb_memory  memory;
 
+  // FAILURE LIMITS
+  // A failure presented in cycle F lets commits of younger writes of its stream out up to
+  // cycle F + FAIL_COMMIT_WINDOW and no later.
+  localparam int FAIL_COMMIT_WINDOW = 2;
+  localparam int FAIL_ACCEPT_WINDOW = 3;    // requests accepted up to F + 3 may still pass
+  localparam int FAIL_MARK_WINDOW   = 16;   // bursts accepted up to F + 16 may still be marked
+  localparam int COMMAND_WINDOW     = 3;    // drain and re-enable act within 3 cycles
+
   // AXI expectations
   mkc_tb_burst   b_queue[int][$];
   mkc_tb_burst   r_queue[int][$];
@@ -68,6 +92,16 @@ class mkc_tb_ref_model;
 
   // options
   bit            expect_early_before_completion;
+
+  // error log expectations
+  mkc_tb_log_record log_exact[NUM_ERR_TYPES][$];   // types whose every event is known
+  mkc_tb_log_record log_possible[$];               // events that may or may not happen
+  int            count_exact[NUM_ERR_TYPES];
+  int            count_possible[NUM_ERR_TYPES];    // upper bound on top of count_exact
+  int            records_skipped;                  // expected records missing from the log
+  int            stream_errors_exact[MAX_STREAMS];
+  int            stream_errors_possible[MAX_STREAMS];
+  longint        reenables[MAX_STREAMS][$];
 
   // statistics
   int            lines_committed;
@@ -101,7 +135,17 @@ class mkc_tb_ref_model;
       stream_events[stream].delete();
       late_mode_writes[stream].delete();
       timeout_writes[stream].delete();
+      reenables[stream].delete();
+      stream_errors_exact[stream]    = 0;
+      stream_errors_possible[stream] = 0;
     end
+    for (int kind = 0; kind < NUM_ERR_TYPES; kind++) begin
+      log_exact[kind].delete();
+      count_exact[kind]    = 0;
+      count_possible[kind] = 0;
+    end
+    log_possible.delete();
+    records_skipped = 0;
     pending_writes.delete();
     pending_reads.delete();
     write_lines_open = 0;
@@ -131,9 +175,50 @@ class mkc_tb_ref_model;
   function void note_command(int stream, int kind, longint cycle);
     mkc_tb_stream_event event_item = new();
     event_item.low  = cycle + 1;
-    event_item.high = cycle + 3;
+    event_item.high = cycle + COMMAND_WINDOW;
     event_item.kind = kind;
-    stream_events[stream].push_back(event_item);
+    add_stream_event(stream, event_item);
+    if (kind != 2) return;
+    reenables[stream].push_back(cycle);
+    foreach (failures[stream][position]) begin
+      mkc_tb_failure failure = failures[stream][position];
+      if (failure.low <= cycle && failure.reenable > cycle) failure.reenable = cycle;
+    end
+  endfunction
+
+  // Events are kept in order of their first possible cycle, because a timeout window can be
+  // known long before a command that comes ahead of it.
+  function void add_stream_event(int stream, mkc_tb_stream_event event_item);
+    int position = stream_events[stream].size();
+    while (position > 0 && stream_events[stream][position - 1].low > event_item.low) position--;
+    stream_events[stream].insert(position, event_item);
+  endfunction
+
+  // The failure can abort or mark this write: it is younger, and it was accepted before the
+  // stream was re-enabled or close enough to the failure to be marked.
+  function bit failure_covers(mkc_tb_failure failure, mkc_tb_line_op op);
+    if (failure.age >= op.age) return 0;
+    return op.burst.addr_cycle <= failure.reenable || op.burst.addr_cycle <= failure.high + FAIL_MARK_WINDOW;
+  endfunction
+
+  // The write must not commit after the failure's window: it was accepted before the re-enable.
+  function bit failure_forbids_commit(mkc_tb_failure failure, mkc_tb_line_op op);
+    return failure.definite && failure.age < op.age && op.burst.addr_cycle <= failure.reenable;
+  endfunction
+
+  function bit write_may_be_lost(mkc_tb_line_op op);
+    if (op.aborted || op.may_drop || op.burst.no_fabric || op.must_abort) return 1;
+    if (op.stream >= MAX_STREAMS) return 0;
+    foreach (failures[op.stream][position]) if (failure_covers(failures[op.stream][position], op)) return 1;
+    return 0;
+  endfunction
+
+  // Re-enable access in (from, to], or -1
+  function longint reenable_between(int stream, longint from, longint to);
+    foreach (reenables[stream][position]) begin
+      if (reenables[stream][position] > from && reenables[stream][position] <= to) return reenables[stream][position];
+    end
+    return -1;
   endfunction
 
   // The S_CTRL writes from the last one before the AW up to the B.
@@ -195,6 +280,7 @@ class mkc_tb_ref_model;
     bit [2:0] states;
     if (burst.stream >= cfg.num_streams) begin
       burst.no_fabric = 1;
+      expect_record(ERR_STREAM_RANGE, burst.stream, 0, 0, 0, cycle, 1);
       return;
     end
     states = stream_states_at(burst.stream, cycle);
@@ -214,6 +300,7 @@ class mkc_tb_ref_model;
       mkc_tb_line_op op = burst.ops[position];
       op.age = write_age_next++;
       if (burst.no_fabric) continue;
+      if (op.poison != '0) expect_count(EVT_DEV_POISON, op.stream, 0);
       if (burst.no_fabric_maybe || failure_pending(op.stream, cycle)) op.may_drop = 1;
       stream_writes[op.stream].push_back(op);
       write_lines_open++;
@@ -349,7 +436,7 @@ class mkc_tb_ref_model;
   function bit failure_pending(int stream, longint cycle);
     if (stream >= MAX_STREAMS) return 0;
     foreach (failures[stream][position]) begin
-      if (failures[stream][position].high + 3 >= cycle) return 1;
+      if (failures[stream][position].high + FAIL_ACCEPT_WINDOW >= cycle) return 1;
     end
     return 0;
   endfunction
@@ -357,7 +444,7 @@ class mkc_tb_ref_model;
   function bit stream_failed_since(mkc_tb_burst burst);
     if (burst.stream >= cfg.num_streams) return 0;
     foreach (failures[burst.stream][position]) begin
-      if (failures[burst.stream][position].high + 16 >= burst.addr_cycle) return 1;
+      if (failures[burst.stream][position].high + FAIL_MARK_WINDOW >= burst.addr_cycle) return 1;
     end
     return 0;
   endfunction
@@ -702,6 +789,10 @@ class mkc_tb_ref_model;
     op.req_cycle  = request.cycle;
     op.data_cycle = cycle;
     tag_op[tag]   = op;
+    if (op.poison != '0) begin
+      count_possible[EVT_DEV_POISON]--;
+      count_exact[EVT_DEV_POISON]++;
+    end
     if (request.delayed) apply_timeout(op, request);
     if (op.must_not_send) begin
       mkc_tb_error($sformatf("%s reached the fabric after a younger write of its stream committed",
@@ -727,7 +818,11 @@ class mkc_tb_ref_model;
     op            = tag_op[tag];
     op.cmp_cycle  = cycle;
     op.cmp_status = status;
-    if (status != FAB_OK) add_failure(op, cycle, cycle, 1);
+    if (status != FAB_OK) begin
+      expect_record((status == FAB_DATA_ERR) ? ERR_WR_CMP_DATA : ERR_WR_CMP_NONDATA, op.stream, 1, tag,
+                    op.line_addr, cycle, 1);
+      add_failure(op, cycle, cycle, 1);
+    end
   endfunction
 
   // A write of the stream fails in a cycle of [low, high].
@@ -743,9 +838,9 @@ class mkc_tb_ref_model;
     failed.must_abort = definite;
     // A failure that may not happen leaves the stream state open from then on.
     event_item.low  = low;
-    event_item.high = definite ? high + 3 : 64'h7FFF_FFFF_FFFF_FFFF;
+    event_item.high = definite ? high + FAIL_ACCEPT_WINDOW : 64'h7FFF_FFFF_FFFF_FFFF;
     event_item.kind = 0;
-    stream_events[stream].push_back(event_item);
+    add_stream_event(stream, event_item);
     foreach (stream_writes[stream][position]) begin
       mkc_tb_line_op op = stream_writes[stream][position];
       if (op.age > failed.age && op.req_cycle < 0) op.may_drop = 1;
@@ -779,9 +874,9 @@ class mkc_tb_ref_model;
       if (op.must_abort) mkc_tb_error($sformatf("commit of failed %s", op.describe()));
       foreach (failures[op.stream][position]) begin
         mkc_tb_failure failure = failures[op.stream][position];
-        if (failure.definite && failure.age < op.age && cycle > failure.high + 2) begin
-          mkc_tb_error($sformatf("commit of %s in cycle %0d after an older write of its stream failed in cycle %0d",
-                                 op.describe(), cycle, failure.high));
+        if (failure_forbids_commit(failure, op) && cycle > failure.high + FAIL_COMMIT_WINDOW) begin
+          mkc_tb_error($sformatf("commit of %s in cycle %0d after an older write of its stream failed in cycle %0d (AW cycle %0d)",
+                                 op.describe(), cycle, failure.high, op.burst.addr_cycle));
         end
       end
       if (!op.relaxed) check_strict_commit(op, cycle);
@@ -796,7 +891,7 @@ class mkc_tb_ref_model;
     end else begin
       bit expected = op.cmp_status != FAB_OK || op.must_abort || op.timeout_possible;
       foreach (failures[op.stream][position]) begin
-        if (failures[op.stream][position].age < op.age) expected = 1;
+        if (failure_covers(failures[op.stream][position], op)) expected = 1;
       end
       if (!expected) mkc_tb_error($sformatf("abort of %s, which did not fail", op.describe()));
       op.aborted = 1;
@@ -867,10 +962,92 @@ class mkc_tb_ref_model;
     op.row_data[row * cfg.row_bytes * 8 +: 256] = data[255:0];
     if (cfg.row_bytes == LINE_BYTES) op.row_data = data;
     if (last) begin
+      note_read_errors(op, tag, cycle);
       release_line(op.line_addr, tag, cycle + 1);
       tag_op.delete(tag);
       requests.delete(tag);
     end
+  endfunction
+
+  // One record per read line with a bad flit, taken when the last flit is in. The late flits of
+  // a timed-out read are not logged.
+  function void note_read_errors(mkc_tb_line_op op, int tag, longint cycle);
+    bit status_error = 0;
+    for (int row = 0; row < cfg.rows_per_line; row++) begin
+      if (op.rows_from_home[row] && op.row_status[row] != FAB_OK) status_error = 1;
+    end
+    if (status_error) begin
+      expect_record(ERR_RD_DATA, op.stream, 1, tag, op.line_addr, cycle, !op.timeout_possible);
+    end else if (op.row_poison != '0) begin
+      expect_record(ERR_RD_POISON, op.stream, 1, tag, op.line_addr, cycle, !op.timeout_possible);
+    end
+  endfunction
+
+  // ERROR LOG
+  function void expect_record(int kind, int stream, bit tag_valid, int tag, longint line, longint cycle,
+                              bit definite);
+    mkc_tb_log_record record = new();
+    bit               counted = kind <= int'(ERR_STREAM_RANGE) && stream < cfg.num_streams;
+    record.kind      = kind;
+    record.stream    = stream;
+    record.tag_valid = tag_valid;
+    record.tag       = tag;
+    record.line_addr = line;
+    record.cycle     = cycle;
+    if (definite) begin
+      log_exact[kind].push_back(record);
+      count_exact[kind]++;
+      if (counted) stream_errors_exact[stream]++;
+    end else begin
+      log_possible.push_back(record);
+      count_possible[kind]++;
+      if (counted) stream_errors_possible[stream]++;
+    end
+  endfunction
+
+  // An event counted but not checked record by record, such as device poison.
+  function void expect_count(int kind, int stream, bit definite);
+    bit counted = kind <= int'(ERR_STREAM_RANGE) && stream < cfg.num_streams;
+    if (definite) count_exact[kind]++;
+    else count_possible[kind]++;
+    if (counted && definite) stream_errors_exact[stream]++;
+    else if (counted) stream_errors_possible[stream]++;
+  endfunction
+
+  static function bit same_record(mkc_tb_log_record left, mkc_tb_log_record right);
+    return left.kind == right.kind && left.stream == right.stream && left.tag_valid == right.tag_valid &&
+           (!left.tag_valid || left.tag == right.tag && left.line_addr == right.line_addr);
+  endfunction
+
+  // Records of one type come in event order, and a lost record leaves a gap.
+  function void check_record(mkc_tb_log_record seen);
+    if (seen.kind >= NUM_ERR_TYPES) begin
+      mkc_tb_error($sformatf("log record of unknown %s", seen.describe()));
+      return;
+    end
+    if (!seen.tag_valid && (seen.tag != 0 || seen.line_addr != 0)) begin
+      mkc_tb_error($sformatf("log record without a tag carries a tag or line: %s", seen.describe()));
+    end
+    foreach (log_exact[seen.kind][position]) begin
+      if (same_record(log_exact[seen.kind][position], seen)) begin
+        records_skipped += position;
+        for (int count = 0; count <= position; count++) void'(log_exact[seen.kind].pop_front());
+        return;
+      end
+    end
+    foreach (log_possible[position]) begin
+      if (same_record(log_possible[position], seen)) begin
+        log_possible.delete(position);
+        return;
+      end
+    end
+    if (seen.kind == int'(EVT_DEV_POISON) && count_possible[EVT_DEV_POISON] + count_exact[EVT_DEV_POISON] > 0 &&
+        seen.stream < cfg.num_streams) begin
+      return;
+    end
+    mkc_tb_error($sformatf("log record %s matches no expected event%s", seen.describe(),
+                           (log_exact[seen.kind].size() > 0) ?
+                           $sformatf(", next expected of its type: %s", log_exact[seen.kind][0].describe()) : ""));
   endfunction
 
   // Responses held back by the home. A write is only known once its data has arrived, so the
@@ -882,7 +1059,7 @@ class mkc_tb_ref_model;
     if (tag_op.exists(tag)) apply_timeout(tag_op[tag], requests[tag]);
   endfunction
 
-  // The tracker times out somewhere in [t0 + 256 T, t0 + 256 (T + 2) + N], and a response
+  // The tracker times out somewhere in [t0 + 256 T, t0 + 256 (T + 2) + N + 2], and a response
   // before the window start always wins.
   function void apply_timeout(mkc_tb_line_op op, mkc_tb_request request);
     int     ticks    = timeout_at(op.stream, request.cycle);
@@ -892,17 +1069,41 @@ class mkc_tb_ref_model;
     longint arrival  = request.arrival;
     if (ticks == 0) return;
     low  = request.cycle + 256 * ticks;
-    high = request.cycle + 256 * (ticks + 2) + trackers;
+    high = request.cycle + 256 * (ticks + 2) + trackers + 2;
     if (arrival >= 0 && arrival < low) return;
     op.timeout_possible = 1;
+    expect_record(request.is_write ? ERR_WR_TIMEOUT : ERR_RD_TIMEOUT, op.stream, 1, request.tag,
+                  op.line_addr, low, arrival < 0 || arrival > high);
     if (request.is_write) add_failure(op, low, (arrival >= 0 && arrival < high) ? arrival : high,
                                       arrival < 0 || arrival > high);
+  endfunction
+
+  // A late-mode burst whose write never gets its completion never gets its B either.
+  function bit burst_stuck(mkc_tb_burst burst);
+    if (!burst.is_write || !burst.late_mode || burst.no_fabric) return 0;
+    foreach (burst.ops[position]) begin
+      int tag = burst.ops[position].tag;
+      if (burst.ops[position].ack_cycle < 0 && tag >= 0 && requests.exists(tag) &&
+          requests[tag].delayed && requests[tag].arrival < 0) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function int stuck_bursts();
+    int count = 0;
+    foreach (b_queue[id]) begin
+      foreach (b_queue[id][position]) if (burst_stuck(b_queue[id][position])) count++;
+    end
+    return count;
   endfunction
 
   // END OF TEST
   function void final_check();
     foreach (b_queue[id]) begin
       foreach (b_queue[id][position]) begin
+        if (burst_stuck(b_queue[id][position])) continue;
         mkc_tb_error($sformatf("no B for %s", b_queue[id][position].describe()));
       end
     end
@@ -959,7 +1160,7 @@ class mkc_tb_ref_model;
   // reach the fabric count too.
   // Trackers whose responses the home dropped are never freed, so they do not count.
   function bit quiet();
-    if (bursts_open != 0) return 0;
+    if (bursts_open != stuck_bursts()) return 0;
     foreach (requests[tag]) begin
       if (!(requests[tag].delayed && requests[tag].arrival < 0)) return 0;
     end

@@ -201,6 +201,13 @@ module tb_iocu
   bit              w_driving;
   bit              test_done;
 
+  // INTERRUPT LATENCY
+  localparam int   IRQ_LATENCY_LIMIT = 16;
+  logic [15:0]     int_mask_shadow = INT_MASK_RESET;
+  longint          irq_pending[$];      // failing completions waiting for irq
+  int              irq_latency_max = -1;
+  int              irq_latency_count;
+
   always @(posedge clk) edge_count <= edge_count + 1;
 
   initial begin
@@ -246,6 +253,8 @@ module tb_iocu
     w_list.delete();
     w_beat_index = 0;
     w_driving    = 0;
+    irq_pending.delete();
+    int_mask_shadow = INT_MASK_RESET;
   endfunction
 
   function automatic void drive_idle();
@@ -331,6 +340,7 @@ module tb_iocu
     end
     home.step(cycle);
     drive_fabric();
+    measure_irq();
 
     // responses
     if (axi_bvalid && axi_bready) begin
@@ -377,6 +387,26 @@ module tb_iocu
       finish_test();
     end
     if (mkc_tb_errors >= mkc_tb_error_limit) finish_test();
+  endfunction
+
+  // From a failing write completion at fab_rxrsp to irq high, for unmasked types only.
+  function automatic void measure_irq();
+    if (fab_rxrsp_valid && fab_rxrsp.kind == FAB_COMPLETION && fab_rxrsp.status != FAB_OK &&
+        int'(fab_rxrsp.tag) < NUM_WR_TRACKERS) begin
+      int kind = (fab_rxrsp.status == FAB_DATA_ERR) ? int'(ERR_WR_CMP_DATA) : int'(ERR_WR_CMP_NONDATA);
+      if (!int_mask_shadow[kind]) irq_pending.push_back(cycle);
+    end
+    if (!irq) return;
+    foreach (irq_pending[position]) begin
+      int latency = int'(cycle - irq_pending[position]);
+      if (latency > irq_latency_max) irq_latency_max = latency;
+      irq_latency_count++;
+      if (latency > IRQ_LATENCY_LIMIT) begin
+        mkc_tb_error($sformatf("irq high %0d cycles after the failing completion in cycle %0d, limit %0d",
+                               latency, irq_pending[position], IRQ_LATENCY_LIMIT));
+      end
+    end
+    irq_pending.delete();
   endfunction
 
   function automatic void drive_fabric();
@@ -464,6 +494,12 @@ module tb_iocu
     access_cycle = edge_count;
     rdata        = apb_prdata;
     slverr       = apb_pslverr;
+    if (write && address == int'(REG_INT_MASK) && !slverr) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        if (strobe[lane]) int_mask_shadow[lane * 8 +: 8] = wdata[lane * 8 +: 8];
+      end
+      int_mask_shadow[14:13] = 2'b00;
+    end
     apb_psel    <= 1'b0;
     apb_penable <= 1'b0;
   endtask
@@ -570,6 +606,13 @@ module tb_iocu
              cycle, ref_model.b_count, ref_model.r_burst_count, ref_model.lines_committed,
              ref_model.lines_aborted, ref_model.lines_read, home.retries, home.blocked_waits,
              observer.flags_checked);
+    foreach (irq_pending[position]) begin
+      mkc_tb_error($sformatf("irq never rose after the failing completion in cycle %0d", irq_pending[position]));
+    end
+    if (irq_latency_count > 0) begin
+      $display("NOTE: irq measured after %0d failing completions", irq_latency_count);
+      $display("RESULT irq_latency_max=%0d", irq_latency_max);
+    end
     if (mkc_tb_errors == 0) $display("TEST PASSED %s", cfg.test);
     else $display("TEST FAILED: %s (%0d errors)", mkc_tb_first_error, mkc_tb_errors);
     $finish;
@@ -597,6 +640,7 @@ module tb_iocu
     memory    = new();
     ref_model = new(cfg, memory);
     observer  = new(cfg, memory);
+    observer.ref_model = ref_model;
     home      = new(cfg, memory, ref_model);
     configure_test();
     cfg.read_plusargs();

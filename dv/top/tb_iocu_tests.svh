@@ -63,6 +63,8 @@ function automatic void configure_test();
       cfg.read_percent     = 10;
       cfg.write_line_limit = (NUM_WR_TRACKERS / 2 > 4) ? NUM_WR_TRACKERS / 2 : 4;
     end
+    "rand_errors", "retry_older", "fail_after_completed", "timeout_race", "reenable_reads",
+    "drain_reenable", "relaxed_fence": configure_error_test();
     default: ;
   endcase
 endfunction
@@ -80,6 +82,13 @@ task automatic run_test();
     "same_line":         test_same_line();
     "late_b":            test_late_b();
     "early_b":           test_early_b();
+    "rand_errors":          test_rand_errors();
+    "retry_older":          test_retry_older();
+    "fail_after_completed": test_fail_after_completed();
+    "timeout_race":         test_timeout_race();
+    "reenable_reads":       test_reenable_reads();
+    "drain_reenable":       test_drain_reenable();
+    "relaxed_fence":        test_relaxed_fence();
     default: mkc_tb_error($sformatf("unknown test %s", cfg.test));
   endcase
 endtask
@@ -463,3 +472,5 @@ task automatic test_alloc_retire_race();
   end
   wait_quiet();
 endtask
+
+`include "tb_iocu_tests_errors.svh"

@@ -1,0 +1,814 @@
+// ERROR TEST SETUP
+function automatic void configure_error_test();
+  case (cfg.test)
+    "rand_errors": begin
+      cfg.w_early_percent    = 10;
+      cfg.poison_percent     = 5;
+      cfg.cmp_error_permille = 12;
+      cfg.rd_error_permille  = 8;
+      cfg.rd_poison_permille = 8;
+      cfg.late_cycles        = 1500;
+      cfg.num_bursts         = 400;
+    end
+    "retry_older", "fail_after_completed", "timeout_race", "reenable_reads", "drain_reenable",
+    "relaxed_fence": begin
+      cfg.aw_valid_percent = 100;
+      cfg.w_valid_percent  = 100;
+      cfg.ar_valid_percent = 100;
+      cfg.bready_percent   = 100;
+      cfg.rready_percent   = 100;
+      cfg.w_lag_max        = 0;
+      cfg.cpu_poll_percent = 0;
+      cfg.set_wr_latency(30, 40);
+      cfg.set_rd_latency(30, 40);
+      cfg.credit_grant_min = 150;
+      cfg.credit_grant_max = 180;
+    end
+    default: ;
+  endcase
+endfunction
+
+// REGISTER HELPERS
+longint      fresh_line_next;
+int          log_popped;
+bit          service_stop;
+bit          service_running;
+longint      contained_since[MAX_STREAMS];
+
+function automatic int stream_block(int stream);
+  return int'(REG_STREAM_BASE) + stream * STREAM_STRIDE;
+endfunction
+
+// Lines no other traffic of the run touches
+function automatic longint fresh_line();
+  if (fresh_line_next == 0) fresh_line_next = traffic.base_line + 24'h300000;
+  fresh_line_next += 3;
+  return fresh_line_next;
+endfunction
+
+task automatic set_timeout(int stream, int ticks);
+  bit     slverr;
+  longint access_cycle;
+  apb_write(stream_block(stream) + int'(SREG_TIMEOUT), 32'(ticks), 4'hF, slverr, access_cycle);
+  if (slverr) mkc_tb_error($sformatf("APB write of S_TIMEOUT[%0d] got PSLVERR", stream));
+  ref_model.note_timeout(stream, ticks, access_cycle);
+endtask
+
+// kind 1 drain, 2 re-enable, 3 both bits
+task automatic stream_command(int stream, int kind);
+  bit     slverr;
+  longint access_cycle;
+  apb_write(stream_block(stream) + int'(SREG_CMD), 32'(kind), 4'hF, slverr, access_cycle);
+  if (slverr) mkc_tb_error($sformatf("APB write of S_CMD[%0d] got PSLVERR", stream));
+  ref_model.note_command(stream, (kind == 1) ? 1 : 2, access_cycle);
+endtask
+
+task automatic write_register(int address, logic [31:0] value, string name);
+  bit     slverr;
+  longint access_cycle;
+  apb_write(address, value, 4'hF, slverr, access_cycle);
+  if (slverr) mkc_tb_error($sformatf("APB write of %s got PSLVERR", name));
+endtask
+
+task automatic read_register(int address, output logic [31:0] value);
+  bit slverr;
+  apb_read(address, value, slverr);
+  if (slverr) mkc_tb_error($sformatf("APB read of 0x%03h got PSLVERR", address));
+endtask
+
+// The state must be one the model allows in the access cycle.
+task automatic read_stream_status(int stream, output int state, output bit idle, output int count);
+  logic [31:0] value;
+  bit          slverr;
+  longint      access_cycle;
+  bit [2:0]    allowed;
+  apb_access(0, stream_block(stream) + int'(SREG_STATUS), '0, 4'h0, value, slverr, access_cycle);
+  state   = int'(value[1:0]);
+  idle    = value[4];
+  count   = int'(value[31:16]);
+  allowed = ref_model.stream_states_at(stream, access_cycle);
+  if (slverr || state > 2 || !allowed[state] || value[15:5] != 0 || value[3:2] != 0) begin
+    mkc_tb_error($sformatf("S_STATUS[%0d] reads 0x%08h in cycle %0d, allowed states %b", stream, value,
+                           access_cycle, allowed));
+  end
+endtask
+
+task automatic wait_stream_state(int stream, int wanted, bit want_idle, int limit, output bit reached);
+  int state;
+  bit idle;
+  int count;
+  reached = 0;
+  for (int tries = 0; tries < limit; tries++) begin
+    read_stream_status(stream, state, idle, count);
+    if (state == wanted && (idle || !want_idle)) begin
+      reached = 1;
+      return;
+    end
+    wait_cycles(6);
+  end
+endtask
+
+// Pops every record and checks it against the events the model expects.
+task automatic drain_log();
+  logic [31:0] status;
+  logic [31:0] head[3];
+  for (int guard = 0; guard < 64; guard++) begin
+    mkc_tb_log_record record;
+    read_register(int'(REG_LOG_STATUS), status);
+    if (status[15:8] > 16 || status[0] != (status[15:8] != 0) || status[7:1] != 0 || status[31:16] != 0) begin
+      mkc_tb_error($sformatf("LOG_STATUS reads 0x%08h", status));
+    end
+    if (!status[0]) return;
+    read_register(int'(REG_LOG_HEAD0), head[0]);
+    read_register(int'(REG_LOG_HEAD1), head[1]);
+    read_register(int'(REG_LOG_HEAD2), head[2]);
+    record           = new();
+    record.kind      = int'(head[0][3:0]);
+    record.stream    = int'(head[0][12:8]);
+    record.tag_valid = head[0][16];
+    record.tag       = int'(head[0][31:24]);
+    record.line_addr = {head[2][9:0], head[1]};
+    if (head[0][7:4] != 0 || head[0][15:13] != 0 || head[0][23:17] != 0 || head[2][31:10] != 0) begin
+      mkc_tb_error($sformatf("log record with reserved bits set: 0x%08h 0x%08h 0x%08h", head[0], head[1],
+                             head[2]));
+    end
+    ref_model.check_record(record);
+    write_register(int'(REG_LOG_POP), 32'h1, "LOG_POP");
+    log_popped++;
+  end
+endtask
+
+task automatic clear_interrupts();
+  logic [31:0] status;
+  read_register(int'(REG_INT_STATUS), status);
+  if (status[31:16] != 0 || status[14:13] != 0) mkc_tb_error($sformatf("INT_STATUS reads 0x%08h", status));
+  if (status != 0) write_register(int'(REG_INT_CLEAR), status, "INT_CLEAR");
+endtask
+
+// Counters against the model, once the run is quiet and the log has been read out.
+task automatic check_counters();
+  logic [31:0] value;
+  logic [31:0] overflow;
+  logic [31:0] log_status;
+  longint      total = 0;
+  for (int kind = 0; kind < NUM_ERR_TYPES; kind++) begin
+    int low  = ref_model.count_exact[kind];
+    int high = low + ref_model.count_possible[kind];
+    read_register(int'(REG_COUNTER_BASE) + 4 * kind, value);
+    total += value;
+    if (value < low || value > high) begin
+      mkc_tb_error($sformatf("COUNTER[%0d] is %0d, expected %0d to %0d", kind, value, low, high));
+    end
+  end
+  read_register(int'(REG_LOG_OVERFLOW), overflow);
+  read_register(int'(REG_LOG_STATUS), log_status);
+  if (total != log_popped + log_status[15:8] + overflow) begin
+    mkc_tb_error($sformatf("counters sum to %0d, but %0d records were popped, %0d wait and %0d were lost",
+                           total, log_popped, log_status[15:8], overflow));
+  end
+  if (ref_model.records_skipped > overflow) begin
+    mkc_tb_error($sformatf("%0d expected records never reached the log, LOG_OVERFLOW is %0d",
+                           ref_model.records_skipped, overflow));
+  end
+  for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+    int low  = ref_model.stream_errors_exact[stream];
+    int high = low + ref_model.stream_errors_possible[stream];
+    read_register(stream_block(stream) + int'(SREG_ERR_COUNT), value);
+    if (value < low || value > high) begin
+      mkc_tb_error($sformatf("S_ERR_COUNT[%0d] is %0d, expected %0d to %0d", stream, value, low, high));
+    end
+  end
+  mkc_tb_note($sformatf("log: %0d records popped, %0d lost, counters sum %0d", log_popped, overflow, total));
+endtask
+
+// ERROR SERVICE
+// Software as a driver would run it: read the log, clear the status and re-enable contained
+// streams, after the idle bit if it comes within the limit and without it otherwise.
+task automatic error_service(int streams, int idle_limit);
+  service_running = 1;
+  for (int stream = 0; stream < MAX_STREAMS; stream++) contained_since[stream] = -1;
+  while (!service_stop) begin
+    for (int waited = 0; waited < 150 && !irq && !service_stop; waited++) wait_cycles(1);
+    drain_log();
+    clear_interrupts();
+    for (int stream = 0; stream < streams; stream++) begin
+      int state;
+      bit idle;
+      int count;
+      read_stream_status(stream, state, idle, count);
+      if (state == STREAM_NORMAL) begin
+        contained_since[stream] = -1;
+        continue;
+      end
+      if (contained_since[stream] < 0) contained_since[stream] = edge_count;
+      if (idle || edge_count - contained_since[stream] > idle_limit) begin
+        if (!idle) mkc_tb_note($sformatf("stream %0d re-enabled before it went idle", stream));
+        stream_command(stream, 2);
+        contained_since[stream] = -1;
+      end
+    end
+  end
+  service_running = 0;
+endtask
+
+task automatic stop_error_service();
+  service_stop = 1;
+  while (service_running) wait_cycles(1);
+  service_stop = 0;
+endtask
+
+// RANDOM ERROR TRAFFIC
+// Completion errors, read errors and poison, device poison and late responses across many
+// streams in both B modes. Timeouts are short so late responses land after them. With
+// +drop_lines=N, N single-line bursts on lines of their own lose their response, each with an
+// ID of its own because a late-mode B behind a lost completion never comes.
+task automatic test_rand_errors();
+  int streams = (NUM_STREAMS < 16) ? NUM_STREAMS : 16;
+  int drop_lines = 0;
+  void'($value$plusargs("drop_lines=%d", drop_lines));
+  start_up();
+  for (int stream = 0; stream < streams; stream++) begin
+    set_timeout(stream, 2);
+    write_late_mode(stream, $urandom_range(1));
+  end
+  traffic.use_streams(streams);
+  if (NUM_STREAMS < MAX_STREAMS) traffic.out_of_range_percent = 3;
+  fork
+    error_service(streams, 3000);
+  join_none
+  start_random(cfg.num_bursts);
+  for (int count = 0; count < drop_lines; count++) begin
+    longint line = fresh_line();
+    int     stream = $urandom_range(streams - 1);
+    int     id = 1000 + count;
+    wait_cycles(mkc_tb_range(100, 600));
+    home.drop_line[line] = 1;
+    if (count % 2 == 0) traffic.aw_queue.push_back(traffic.make_full_write(stream, line, 1, id, 0));
+    else traffic.ar_queue.push_back(traffic.make_full_read(stream, line, 1, id, 0));
+  end
+  wait_quiet();
+  stop_error_service();
+  drain_log();
+  clear_interrupts();
+  check_counters();
+  if (irq) mkc_tb_error("irq high after every status bit was cleared");
+endtask
+
+// RETRIED WRITE OLDER THAN COMPLETED SUCCESSORS
+// The oldest write of a stream is refused and its credit grant comes late, so its successors
+// hold OK completions before it is resent. They must wait and commit after it in order.
+task automatic test_retry_older();
+  start_up();
+  for (int round = 0; round < 6; round++) begin
+    int          stream = round % ((NUM_STREAMS < 4) ? NUM_STREAMS : 4);
+    int          count  = 2 + round % 3;
+    mkc_tb_burst older;
+    mkc_tb_burst successors[$];
+    longint      line = fresh_line();
+    int          retries_before = home.retries;
+    write_late_mode(stream, round % 2);
+    home.refuse_line[line] = 1;
+    older = traffic.make_full_write(stream, line, 1, 5, 0);
+    traffic.aw_queue.push_back(older);
+    for (int index = 0; index < count; index++) begin
+      mkc_tb_burst successor = traffic.make_full_write(stream, fresh_line(), 1 + index % 2,
+                                                       (index == 0) ? 5 : 6 + index, round == 5 && index == 1);
+      successors.push_back(successor);
+      traffic.aw_queue.push_back(successor);
+    end
+    wait_quiet();
+    if (home.retries == retries_before) mkc_tb_error($sformatf("round %0d: the oldest write was not refused", round));
+    if (!older.ops[0].committed) mkc_tb_error($sformatf("round %0d: the retried write did not commit", round));
+    foreach (successors[index]) begin
+      foreach (successors[index].ops[position]) begin
+        mkc_tb_line_op op = successors[index].ops[position];
+        if (op.cmp_cycle < 0 || op.cmp_cycle >= older.ops[0].cmp_cycle) begin
+          mkc_tb_error($sformatf("round %0d: %s had no completion before the retried write (cycle %0d against %0d)",
+                                 round, op.describe(), op.cmp_cycle, older.ops[0].cmp_cycle));
+        end
+        if (!op.committed) mkc_tb_error($sformatf("round %0d: %s did not commit", round, op.describe()));
+        if (!op.relaxed && op.ack_cycle <= older.ops[0].ack_cycle) begin
+          mkc_tb_error($sformatf("round %0d: %s committed in cycle %0d, before the retried write in cycle %0d",
+                                 round, op.describe(), op.ack_cycle, older.ops[0].ack_cycle));
+        end
+      end
+    end
+    mkc_tb_note($sformatf("round %0d: retried write completed in cycle %0d, %0d successors waited, commit in cycle %0d",
+                          round, older.ops[0].cmp_cycle, count, older.ops[0].ack_cycle));
+  end
+endtask
+
+// FAILURE AFTER EVERY SUCCESSOR HAS COMPLETED
+// The oldest write fails once every younger write of its stream holds an OK completion. The
+// stream is then checked through its registers, the log, the counters and the interrupt, and
+// re-enabled once idle. The last round adds a second failure while the stream is contained.
+task automatic test_fail_after_completed();
+  start_up();
+  for (int round = 0; round < 4; round++) begin
+    int          stream = (round * 3) % NUM_STREAMS;
+    int          kind   = (round % 2 == 0) ? int'(ERR_WR_CMP_DATA) : int'(ERR_WR_CMP_NONDATA);
+    bit          second = (round == 3);
+    mkc_tb_burst failing;
+    mkc_tb_burst successors[$];
+    mkc_tb_burst refused_write;
+    mkc_tb_burst refused_read;
+    longint      line = fresh_line();
+    longint      failure_cycle;
+    logic [31:0] counter_before[NUM_ERR_TYPES];
+    logic [31:0] errors_before;
+    logic [31:0] value;
+    int          expected_records = second ? 2 : 1;
+    bit          reached;
+    int          state;
+    bit          idle;
+    int          count;
+    for (int index = 0; index < NUM_ERR_TYPES; index++) begin
+      read_register(int'(REG_COUNTER_BASE) + 4 * index, counter_before[index]);
+    end
+    read_register(stream_block(stream) + int'(SREG_ERR_COUNT), errors_before);
+    write_late_mode(stream, round % 2);
+
+    // traffic
+    home.cmp_status_line[line] = (kind == int'(ERR_WR_CMP_DATA)) ? FAB_DATA_ERR : FAB_NONDATA_ERR;
+    home.wr_latency_line[line] = 200;
+    failing = traffic.make_full_write(stream, line, 1, 9, 0);
+    traffic.aw_queue.push_back(failing);
+    for (int index = 0; index < 4; index++) begin
+      mkc_tb_burst successor = traffic.make_full_write(stream, fresh_line(), 1, 10 + index % 2, 0);
+      if (second && index == 3) begin
+        home.cmp_status_line[successor.ops[0].line_addr] = FAB_NONDATA_ERR;
+        home.wr_latency_line[successor.ops[0].line_addr] = 300;
+      end
+      successors.push_back(successor);
+      traffic.aw_queue.push_back(successor);
+    end
+    while (failing.ops[0].cmp_cycle < 0) wait_cycles(1);
+    failure_cycle = failing.ops[0].cmp_cycle;
+    foreach (successors[index]) begin
+      mkc_tb_line_op op = successors[index].ops[0];
+      if (second && index == 3) continue;
+      if (op.cmp_cycle < 0 || op.cmp_cycle >= failure_cycle) begin
+        mkc_tb_error($sformatf("round %0d: %s had no completion before the failure in cycle %0d", round,
+                               op.describe(), failure_cycle));
+      end
+    end
+
+    // requests after F + 4 are answered without the fabric
+    while (edge_count < failure_cycle + 5) wait_cycles(1);
+    refused_write = traffic.make_full_write(stream, fresh_line(), 1, 9, 0);
+    refused_read  = traffic.make_full_read(stream, line, 1, 9, 0);
+    traffic.aw_queue.push_back(refused_write);
+    traffic.ar_queue.push_back(refused_read);
+    read_stream_status(stream, state, idle, count);
+    if (state != STREAM_CONTAINED) mkc_tb_error($sformatf("round %0d: S_STATUS[%0d] state %0d after F + 4", round, stream, state));
+    wait_quiet();
+    if (!refused_write.no_fabric || !refused_read.no_fabric) begin
+      mkc_tb_error($sformatf("round %0d: requests after F + 4 were not accepted after F + 4", round));
+    end
+    foreach (successors[index]) begin
+      if (successors[index].ops[0].committed) begin
+        mkc_tb_note($sformatf("round %0d: %s committed in cycle %0d, failure in cycle %0d", round,
+                              successors[index].ops[0].describe(), successors[index].ops[0].ack_cycle,
+                              failure_cycle));
+      end
+    end
+
+    // registers, log, counters and interrupt
+    wait_stream_state(stream, STREAM_CONTAINED, 1, 200, reached);
+    if (!reached) mkc_tb_error($sformatf("round %0d: stream %0d never became idle while contained", round, stream));
+    read_stream_status(stream, state, idle, count);
+    if (count != errors_before + expected_records) begin
+      mkc_tb_error($sformatf("round %0d: S_STATUS error count %0d, expected %0d", round, count,
+                             errors_before + expected_records));
+    end
+    read_register(stream_block(stream) + int'(SREG_ERR_COUNT), value);
+    if (value != errors_before + expected_records) begin
+      mkc_tb_error($sformatf("round %0d: S_ERR_COUNT[%0d] %0d, expected %0d", round, stream, value,
+                             errors_before + expected_records));
+    end
+    for (int index = 0; index < NUM_ERR_TYPES; index++) begin
+      int added = 0;
+      if (index == kind) added++;
+      if (second && index == int'(ERR_WR_CMP_NONDATA)) added++;
+      read_register(int'(REG_COUNTER_BASE) + 4 * index, value);
+      if (value != counter_before[index] + added) begin
+        mkc_tb_error($sformatf("round %0d: COUNTER[%0d] %0d, expected %0d", round, index, value,
+                               counter_before[index] + added));
+      end
+    end
+    check_interrupt_registers(round, kind, second);
+    read_register(int'(REG_LOG_STATUS), value);
+    if (value != {16'h0, 8'(expected_records), 8'h1}) begin
+      mkc_tb_error($sformatf("round %0d: LOG_STATUS 0x%08h with %0d records expected", round, value,
+                             expected_records));
+    end
+    check_head(round, kind, stream, failing.ops[0]);
+    write_register(int'(REG_LOG_POP), $urandom(), "LOG_POP");
+    log_popped++;
+    if (second) begin
+      check_head(round, ERR_WR_CMP_NONDATA, stream, successors[3].ops[0]);
+      write_register(int'(REG_LOG_POP), 32'h0, "LOG_POP");
+      log_popped++;
+    end
+    expect_read(int'(REG_LOG_STATUS), 32'h0, 0, "LOG_STATUS after the pops");
+    expect_read(int'(REG_LOG_HEAD0), 32'h0, 0, "LOG_HEAD0 of an empty log");
+    expect_read(int'(REG_LOG_HEAD1), 32'h0, 0, "LOG_HEAD1 of an empty log");
+    expect_read(int'(REG_LOG_HEAD2), 32'h0, 0, "LOG_HEAD2 of an empty log");
+    write_register(int'(REG_LOG_POP), 32'h1, "LOG_POP of an empty log");
+    expect_read(int'(REG_LOG_STATUS), 32'h0, 0, "LOG_STATUS after popping an empty log");
+
+    // drain is ignored while contained, re-enable with both bits set is taken
+    stream_command(stream, 1);
+    wait_cycles(4);
+    read_stream_status(stream, state, idle, count);
+    if (state != STREAM_CONTAINED) mkc_tb_error($sformatf("round %0d: drain moved a contained stream to %0d", round, state));
+    stream_command(stream, 3);
+    wait_cycles(4);
+    read_stream_status(stream, state, idle, count);
+    if (state != STREAM_NORMAL || !idle) begin
+      mkc_tb_error($sformatf("round %0d: stream %0d state %0d idle %0d after re-enable", round, stream, state, idle));
+    end
+
+    // the stream works again
+    traffic.aw_queue.push_back(traffic.make_full_write(stream, line, 1, 9, 0));
+    traffic.ar_queue.push_back(traffic.make_full_read(stream, line, 1, 9, 0));
+    wait_quiet();
+  end
+endtask
+
+task automatic check_head(int round, int kind, int stream, mkc_tb_line_op op);
+  mkc_tb_log_record expected = new();
+  expected.kind      = kind;
+  expected.stream    = stream;
+  expected.tag_valid = 1;
+  expected.tag       = op.tag;
+  expected.line_addr = op.line_addr;
+  expect_read(int'(REG_LOG_HEAD0), {8'(op.tag), 7'h0, 1'b1, 3'h0, 5'(stream), 4'h0, 4'(kind)}, 0,
+              $sformatf("LOG_HEAD0 in round %0d", round));
+  expect_read(int'(REG_LOG_HEAD1), op.line_addr[31:0], 0, $sformatf("LOG_HEAD1 in round %0d", round));
+  expect_read(int'(REG_LOG_HEAD2), {22'h0, op.line_addr[41:32]}, 0, $sformatf("LOG_HEAD2 in round %0d", round));
+  ref_model.check_record(expected);
+endtask
+
+// Status, mask and clear around one logged failure of the given type. A register write at the
+// end of cycle X changes the bit in X + 1, and irq follows in X + 2.
+task automatic check_interrupt_registers(int round, int kind, bit second);
+  logic [15:0] status = 16'(1) << kind;
+  if (second) status[ERR_WR_CMP_NONDATA] = 1'b1;
+  expect_read(int'(REG_INT_STATUS), {16'h0, status}, 0, $sformatf("INT_STATUS in round %0d", round));
+  if (!irq) mkc_tb_error($sformatf("round %0d: irq low with INT_STATUS 0x%04h unmasked", round, status));
+  irq_write(int'(REG_INT_MASK), {16'h0, INT_MASK_RESET | status}, 0, $sformatf("INT_MASK covering the status in round %0d", round));
+  expect_read(int'(REG_INT_STATUS), {16'h0, status}, 0, $sformatf("INT_STATUS masked in round %0d", round));
+  irq_write(int'(REG_INT_MASK), {16'h0, INT_MASK_RESET}, 1, $sformatf("INT_MASK back to reset in round %0d", round));
+  irq_write(int'(REG_INT_CLEAR), {16'h0, status & ~(16'(1) << kind)}, 1,
+            $sformatf("INT_CLEAR of the other bits in round %0d", round));
+  irq_write(int'(REG_INT_CLEAR), 32'hFFFF_FFFF, 0, $sformatf("INT_CLEAR of every bit in round %0d", round));
+  expect_read(int'(REG_INT_STATUS), 32'h0, 0, $sformatf("INT_STATUS cleared in round %0d", round));
+endtask
+
+// irq must hold the given level from the second cycle after the write on.
+task automatic irq_write(int address, logic [31:0] value, bit level, string name);
+  bit     slverr;
+  longint access_cycle;
+  longint settled = -1;
+  apb_write(address, value, 4'hF, slverr, access_cycle);
+  if (slverr) mkc_tb_error($sformatf("APB write of %s got PSLVERR", name));
+  for (int count = 1; count <= 12; count++) begin
+    wait_cycles(1);
+    if (irq == level && settled < 0) settled = access_cycle + count;
+    if (irq != level) settled = -1;
+  end
+  if (settled < 0 || settled > access_cycle + 2) begin
+    mkc_tb_error($sformatf("irq after the %s written in cycle %0d: %s", name, access_cycle,
+                           (settled < 0) ? $sformatf("not %0d within 12 cycles", level) :
+                           $sformatf("%0d from cycle %0d, expected from cycle %0d", level, settled, access_cycle + 2)));
+  end
+endtask
+
+// TIMEOUT IN THE CYCLE OF ITS LATE RESPONSE
+// With T = 1 the timeout fires somewhere in [t0 + 256, t0 + 768 + N + 2]. Each trial starts at
+// one fixed phase of the run, so the request leaves at the same offset from a tick, and the
+// home answers a chosen number of cycles after the request. A search finds the last delay the
+// response wins and the first the timeout wins, then every delay around the boundary is run
+// again. The cycle where the response meets the firing timeout lies on that boundary.
+task automatic test_timeout_race();
+  int stream = NUM_STREAMS - 1;
+  int phase  = $urandom_range(255);
+  start_up();
+  set_timeout(stream, 1);
+  write_late_mode(stream, 1);
+  race_search(1, stream, phase);
+  race_search(0, stream, phase);
+endtask
+
+task automatic race_search(bit is_write, int stream, int phase);
+  string  name     = is_write ? "write" : "read";
+  int     trackers = is_write ? NUM_WR_TRACKERS : NUM_RD_TRACKERS;
+  int     low      = 200;
+  int     high     = 256 * 3 + trackers + 2 + 4;
+  bit     timed_out;
+  int     tag;
+  int     first_tag = -1;
+  longint offset;
+  longint first_offset = -1;
+  int     boundary;
+  race_trial(is_write, stream, phase, low, timed_out, tag, offset);
+  if (timed_out) mkc_tb_error($sformatf("%s answered %0d cycles after its request timed out with T = 1", name, low));
+  first_tag    = tag;
+  first_offset = offset;
+  race_trial(is_write, stream, phase, high, timed_out, tag, offset);
+  if (!timed_out) mkc_tb_error($sformatf("%s answered %0d cycles after its request did not time out with T = 1", name, high));
+  while (high - low > 1) begin
+    int middle = (low + high) / 2;
+    race_trial(is_write, stream, phase, middle, timed_out, tag, offset);
+    if (tag != first_tag || offset != first_offset) begin
+      mkc_tb_note($sformatf("%s trial at %0d took tag %0d at tick offset %0d, the first took tag %0d at %0d",
+                            name, middle, tag, offset, first_tag, first_offset));
+    end
+    if (timed_out) high = middle;
+    else low = middle;
+  end
+  boundary = low;
+
+  // every delay around the boundary, twice
+  for (int pass = 0; pass < 2; pass++) begin
+    for (int delay = boundary - 2; delay <= boundary + 3; delay++) begin
+      race_trial(is_write, stream, phase, delay, timed_out, tag, offset);
+      if (timed_out != (delay > boundary)) begin
+        mkc_tb_note($sformatf("%s answered after %0d cycles %s, the boundary found was %0d (tag %0d, tick offset %0d)",
+                              name, delay, timed_out ? "timed out" : "was not timed out", boundary, tag, offset));
+      end
+    end
+  end
+  $display("RESULT timeout_race_%s response_wins_at=%0d timeout_wins_at=%0d tag=%0d request_tick_offset=%0d",
+           name, boundary, boundary + 1, first_tag, first_offset);
+endtask
+
+// One write or read on a line of its own, answered delay cycles after its request. The outcome
+// at the AXI port and the log must agree.
+task automatic race_trial(bit is_write, int stream, int phase, int delay, output bit timed_out,
+                          output int tag, output longint offset);
+  longint        line = fresh_line();
+  int            kind = is_write ? int'(ERR_WR_TIMEOUT) : int'(ERR_RD_TIMEOUT);
+  mkc_tb_burst   burst;
+  mkc_tb_line_op op;
+  logic [31:0]   count_start;
+  logic [31:0]   count_end;
+  bit            reached;
+  read_register(int'(REG_COUNTER_BASE) + 4 * kind, count_start);
+  while ((edge_count - reset_release_cycle) % 256 != phase) wait_cycles(1);
+  if (is_write) begin
+    home.wr_latency_line[line] = delay;
+    burst = traffic.make_full_write(stream, line, 1, 40, 0);
+    traffic.aw_queue.push_back(burst);
+  end else begin
+    home.rd_latency_line[line] = delay;
+    burst = traffic.make_full_read(stream, line, 1, 41, 0);
+    traffic.ar_queue.push_back(burst);
+  end
+  wait_quiet();
+  op     = burst.ops[0];
+  tag    = op.tag;
+  offset = (op.req_cycle - reset_release_cycle) % 256;
+  if (is_write) begin
+    if (op.committed == op.aborted) mkc_tb_error($sformatf("write answered after %0d cycles: committed %0d aborted %0d",
+                                                         delay, op.committed, op.aborted));
+    timed_out = op.aborted;
+    if (op.cmp_cycle - op.req_cycle != delay) begin
+      mkc_tb_note($sformatf("write completion came %0d cycles after its request, %0d wanted", op.cmp_cycle - op.req_cycle,
+                            delay));
+    end
+  end else begin
+    timed_out = op.rerror;
+  end
+  read_register(int'(REG_COUNTER_BASE) + 4 * kind, count_end);
+  if (count_end - count_start != 32'(timed_out)) begin
+    mkc_tb_error($sformatf("%s answered after %0d cycles %s, but COUNTER[%0d] went from %0d to %0d",
+                           is_write ? "write" : "read", delay, timed_out ? "timed out" : "did not time out",
+                           kind, count_start, count_end));
+  end
+  drain_log();
+  clear_interrupts();
+  if (is_write && timed_out) begin
+    wait_stream_state(stream, STREAM_CONTAINED, 1, 100, reached);
+    if (!reached) mkc_tb_error($sformatf("stream %0d not contained and idle after a write timeout", stream));
+    stream_command(stream, 2);
+    wait_cycles(4);
+  end
+endtask
+
+// RE-ENABLE WITH READS IN FLIGHT
+// Reads of a stream hold trackers when a write of the stream fails and the stream is
+// re-enabled at once. They finish normally, a strict read fenced on the failed write and a read
+// accepted while contained stay SLVERR, and new traffic of the stream works.
+task automatic test_reenable_reads();
+  start_up();
+  for (int round = 0; round < 3; round++) begin
+    int          stream = (round * 7) % NUM_STREAMS;
+    mkc_tb_burst in_flight[$];
+    mkc_tb_burst failing;
+    mkc_tb_burst fenced;
+    mkc_tb_burst during;
+    mkc_tb_burst after_write;
+    mkc_tb_burst after_read;
+    longint      line = fresh_line();
+    longint      failure_cycle;
+    write_late_mode(stream, round % 2);
+    for (int index = 0; index < 4; index++) begin
+      longint      read_line = fresh_line();
+      mkc_tb_burst reader;
+      home.rd_latency_line[read_line] = 400;
+      reader = traffic.make_full_read(stream, read_line, 1, 20 + index % 2, index % 2);
+      in_flight.push_back(reader);
+      traffic.ar_queue.push_back(reader);
+    end
+    foreach (in_flight[index]) while (in_flight[index].ops[0].req_cycle < 0) wait_cycles(1);
+
+    home.cmp_status_line[line] = (round % 2) ? FAB_NONDATA_ERR : FAB_DATA_ERR;
+    home.wr_latency_line[line] = 60;
+    failing = traffic.make_full_write(stream, line, 1, 22, 0);
+    traffic.aw_queue.push_back(failing);
+    while (failing.addr_cycle < 0) wait_cycles(1);
+    fenced = traffic.make_full_read(stream, fresh_line(), 1, 23, 0);
+    traffic.ar_queue.push_back(fenced);
+    while (failing.ops[0].cmp_cycle < 0) wait_cycles(1);
+    failure_cycle = failing.ops[0].cmp_cycle;
+    while (edge_count < failure_cycle + 5) wait_cycles(1);
+    during = traffic.make_full_read(stream, fresh_line(), 1, 24, 0);
+    traffic.ar_queue.push_back(during);
+    while (during.addr_cycle < 0) wait_cycles(1);
+
+    foreach (in_flight[index]) begin
+      if (in_flight[index].ops[0].rlast_cycle >= 0) begin
+        mkc_tb_error($sformatf("round %0d: %s finished before the re-enable", round, in_flight[index].describe()));
+      end
+    end
+    stream_command(stream, 2);
+    wait_cycles(4);
+    after_write = traffic.make_full_write(stream, fresh_line(), 1, 25, 0);
+    after_read  = traffic.make_full_read(stream, after_write.ops[0].line_addr, 1, 26, 0);
+    traffic.aw_queue.push_back(after_write);
+    traffic.ar_queue.push_back(after_read);
+    wait_quiet();
+
+    foreach (in_flight[index]) begin
+      if (in_flight[index].ops[0].rerror) mkc_tb_error($sformatf("round %0d: %s in flight answered SLVERR", round,
+                                                                 in_flight[index].describe()));
+    end
+    if (!fenced.ops[0].rerror) mkc_tb_error($sformatf("round %0d: strict read fenced on the failed write answered OKAY", round));
+    if (!during.no_fabric || !during.ops[0].rerror) mkc_tb_error($sformatf("round %0d: read accepted while contained answered OKAY", round));
+    if (!after_write.ops[0].committed) mkc_tb_error($sformatf("round %0d: write after the re-enable did not commit", round));
+    if (after_read.ops[0].rerror) mkc_tb_error($sformatf("round %0d: read after the re-enable answered SLVERR", round));
+    drain_log();
+    clear_interrupts();
+  end
+endtask
+
+// DRAIN AND RE-ENABLE
+// A healthy stream is drained with writes and reads in flight. They finish normally, new
+// requests answer SLVERR and nothing is logged. The stream goes idle, is re-enabled and works.
+task automatic test_drain_reenable();
+  start_up();
+  for (int round = 0; round < 2; round++) begin
+    int          stream = (round * 5) % NUM_STREAMS;
+    mkc_tb_burst writes[$];
+    mkc_tb_burst reads[$];
+    mkc_tb_burst refused_write;
+    mkc_tb_burst refused_read;
+    logic [31:0] counter_before[NUM_ERR_TYPES];
+    logic [31:0] errors_before;
+    logic [31:0] value;
+    bit          reached;
+    int          state;
+    bit          idle;
+    int          count;
+    for (int index = 0; index < NUM_ERR_TYPES; index++) begin
+      read_register(int'(REG_COUNTER_BASE) + 4 * index, counter_before[index]);
+    end
+    read_register(stream_block(stream) + int'(SREG_ERR_COUNT), errors_before);
+    write_late_mode(stream, round);
+
+    for (int index = 0; index < 6; index++) begin
+      longint      line = fresh_line();
+      mkc_tb_burst burst;
+      home.wr_latency_line[line] = 200;
+      burst = traffic.make_full_write(stream, line, 1, 50 + index % 3, index == 4);
+      writes.push_back(burst);
+      traffic.aw_queue.push_back(burst);
+    end
+    for (int index = 0; index < 3; index++) begin
+      longint      line = fresh_line();
+      mkc_tb_burst burst;
+      home.rd_latency_line[line] = 200;
+      burst = traffic.make_full_read(stream, line, 1, 53 + index, index == 1);
+      reads.push_back(burst);
+      traffic.ar_queue.push_back(burst);
+    end
+    foreach (writes[index]) while (writes[index].ops[0].data_cycle < 0) wait_cycles(1);
+    foreach (reads[index]) while (reads[index].ops[0].req_cycle < 0) wait_cycles(1);
+
+    stream_command(stream, 1);
+    wait_cycles(4);
+    read_stream_status(stream, state, idle, count);
+    if (state != STREAM_DRAINING || idle) begin
+      mkc_tb_error($sformatf("round %0d: stream %0d state %0d idle %0d after drain with work in flight", round,
+                             stream, state, idle));
+    end
+    refused_write = traffic.make_full_write(stream, fresh_line(), 1, 56, 0);
+    refused_read  = traffic.make_full_read(stream, fresh_line(), 1, 57, 0);
+    traffic.aw_queue.push_back(refused_write);
+    traffic.ar_queue.push_back(refused_read);
+    wait_quiet();
+
+    foreach (writes[index]) begin
+      if (!writes[index].ops[0].committed) mkc_tb_error($sformatf("round %0d: %s in flight did not commit", round,
+                                                                  writes[index].describe()));
+    end
+    foreach (reads[index]) begin
+      if (reads[index].ops[0].rerror) mkc_tb_error($sformatf("round %0d: %s in flight answered SLVERR", round,
+                                                             reads[index].describe()));
+    end
+    if (!refused_write.no_fabric || !refused_read.no_fabric) begin
+      mkc_tb_error($sformatf("round %0d: requests after the drain were not answered without the fabric", round));
+    end
+
+    wait_stream_state(stream, STREAM_DRAINING, 1, 100, reached);
+    if (!reached) mkc_tb_error($sformatf("round %0d: drained stream %0d never became idle", round, stream));
+    expect_read(int'(REG_INT_STATUS), 32'h0, 0, $sformatf("INT_STATUS after a drain in round %0d", round));
+    expect_read(int'(REG_LOG_STATUS), 32'h0, 0, $sformatf("LOG_STATUS after a drain in round %0d", round));
+    for (int index = 0; index < NUM_ERR_TYPES; index++) begin
+      expect_read(int'(REG_COUNTER_BASE) + 4 * index, counter_before[index], 0,
+                  $sformatf("COUNTER[%0d] after a drain", index));
+    end
+    expect_read(stream_block(stream) + int'(SREG_ERR_COUNT), errors_before, 0, "S_ERR_COUNT after a drain");
+    if (irq) mkc_tb_error($sformatf("round %0d: irq high after a drain", round));
+
+    stream_command(stream, round == 0 ? 2 : 3);
+    wait_cycles(4);
+    read_stream_status(stream, state, idle, count);
+    if (state != STREAM_NORMAL || !idle) begin
+      mkc_tb_error($sformatf("round %0d: stream %0d state %0d idle %0d after re-enable", round, stream, state, idle));
+    end
+    begin
+      mkc_tb_burst again_write = traffic.make_full_write(stream, fresh_line(), 2, 58, 0);
+      mkc_tb_burst again_read  = traffic.make_full_read(stream, again_write.ops[1].line_addr, 1, 59, 0);
+      traffic.aw_queue.push_back(again_write);
+      traffic.ar_queue.push_back(again_read);
+      wait_quiet();
+      if (!again_write.ops[0].committed || !again_write.ops[1].committed || again_read.ops[0].rerror) begin
+        mkc_tb_error($sformatf("round %0d: traffic after the re-enable failed", round));
+      end
+    end
+  end
+endtask
+
+// FAILURE WITH A RELAXED WRITE HOLDING AN OK COMPLETION AND A FENCED STRICT READ
+// The relaxed write completes delta cycles from the failing completion (cycle F). It may commit
+// only with its acknowledge at the port by F + the window, and the strict read that waits on
+// the failing write answers SLVERR on every beat.
+task automatic test_relaxed_fence();
+  int deltas[$] = '{-6, -4, -3, -2, -1, 1, 2, 3};
+  start_up();
+  foreach (deltas[round]) begin
+    int          stream = (round * 3) % NUM_STREAMS;
+    longint      line = fresh_line();
+    longint      relaxed_line = fresh_line();
+    longint      failure_cycle;
+    mkc_tb_burst failing;
+    mkc_tb_burst reader;
+    mkc_tb_burst relaxed;
+    bit          reached;
+    home.cmp_status_line[line] = (round % 2) ? FAB_NONDATA_ERR : FAB_DATA_ERR;
+    home.wr_latency_line[line] = 250;
+    failing = traffic.make_full_write(stream, line, 1, 30, 0);
+    traffic.aw_queue.push_back(failing);
+    while (failing.addr_cycle < 0) wait_cycles(1);
+    reader = traffic.make_full_read(stream, fresh_line(), 2, 31, 0);
+    traffic.ar_queue.push_back(reader);
+    while (failing.ops[0].req_cycle < 0) wait_cycles(1);
+    failure_cycle = failing.ops[0].req_cycle + 250;
+    home.wr_complete_at[relaxed_line] = failure_cycle + deltas[round];
+    relaxed = traffic.make_full_write(stream, relaxed_line, 1, 32, 1);
+    traffic.aw_queue.push_back(relaxed);
+    wait_quiet();
+
+    if (failing.ops[0].cmp_cycle != failure_cycle || relaxed.ops[0].cmp_cycle != failure_cycle + deltas[round]) begin
+      mkc_tb_error($sformatf("round %0d: completions in cycles %0d and %0d, wanted %0d and %0d", round,
+                             failing.ops[0].cmp_cycle, relaxed.ops[0].cmp_cycle, failure_cycle,
+                             failure_cycle + deltas[round]));
+    end
+    foreach (reader.ops[index]) begin
+      if (!reader.ops[index].rerror) mkc_tb_error($sformatf("round %0d: fenced %s answered OKAY", round,
+                                                            reader.ops[index].describe()));
+    end
+    mkc_tb_note($sformatf("relaxed write completed at F%0s%0d: %s in cycle F+%0d", deltas[round] < 0 ? "" : "+",
+                          deltas[round], relaxed.ops[0].committed ? "commit" : "abort",
+                          relaxed.ops[0].ack_cycle - failure_cycle));
+    drain_log();
+    clear_interrupts();
+    wait_stream_state(stream, STREAM_CONTAINED, 1, 100, reached);
+    if (!reached) mkc_tb_error($sformatf("round %0d: stream %0d not contained and idle", round, stream));
+    stream_command(stream, 2);
+    wait_cycles(4);
+  end
+endtask
