@@ -102,6 +102,7 @@ class mkc_tb_ref_model;
   int            stream_errors_exact[MAX_STREAMS];
   int            stream_errors_possible[MAX_STREAMS];
   longint        reenables[MAX_STREAMS][$];
+  line_poison_t  buffer_errors[int];                // chunks a test broke in the write buffer, by op
 
   // statistics
   int            lines_committed;
@@ -178,6 +179,8 @@ class mkc_tb_ref_model;
     event_item.high = cycle + COMMAND_WINDOW;
     event_item.kind = kind;
     add_stream_event(stream, event_item);
+    if (cfg.verbose > 0) mkc_tb_note($sformatf("%s of stream %0d written in cycle %0d", (kind == 1) ? "drain" : "re-enable",
+                                               stream, cycle));
     if (kind != 2) return;
     reenables[stream].push_back(cycle);
     foreach (failures[stream][position]) begin
@@ -757,8 +760,9 @@ class mkc_tb_ref_model;
     if (pending_writes.exists(request.line_addr)) begin
       foreach (pending_writes[request.line_addr][position]) begin
         mkc_tb_line_op candidate = pending_writes[request.line_addr][position];
-        if (candidate.mask == mask && mkc_tb_masked_equal(candidate.data, data, mask) &&
-            candidate.poison == poison) begin
+        line_poison_t broken = buffer_errors.exists(candidate.uid) ? buffer_errors[candidate.uid] : '0;
+        if (candidate.mask == mask && mkc_tb_masked_equal(candidate.data, data, mask & ~chunk_bytes(broken)) &&
+            (candidate.poison | broken) == poison) begin
           chosen = position;
           break;
         end
@@ -792,6 +796,10 @@ class mkc_tb_ref_model;
     if (op.poison != '0) begin
       count_possible[EVT_DEV_POISON]--;
       count_exact[EVT_DEV_POISON]++;
+    end
+    if (buffer_errors.exists(op.uid)) begin
+      expect_record(ERR_WBUF_DED, op.stream, 1, tag, op.line_addr, cycle, 1);
+      add_failure(op, cycle, cycle, 1);
     end
     if (request.delayed) apply_timeout(op, request);
     if (op.must_not_send) begin
@@ -983,6 +991,14 @@ class mkc_tb_ref_model;
     end
   endfunction
 
+  // Bytes of the chunks set in a poison vector; a chunk with a double-bit error carries no
+  // defined data.
+  static function line_mask_t chunk_bytes(line_poison_t chunks);
+    line_mask_t mask = '0;
+    for (int chunk = 0; chunk < CHUNKS; chunk++) if (chunks[chunk]) mask[chunk * 8 +: 8] = 8'hFF;
+    return mask;
+  endfunction
+
   // ERROR LOG
   function void expect_record(int kind, int stream, bit tag_valid, int tag, longint line, longint cycle,
                               bit definite);
@@ -1005,6 +1021,12 @@ class mkc_tb_ref_model;
     end
   endfunction
 
+  function int records_missing();
+    int count = records_skipped;
+    for (int kind = 0; kind < NUM_ERR_TYPES; kind++) count += log_exact[kind].size();
+    return count;
+  endfunction
+
   // An event counted but not checked record by record, such as device poison.
   function void expect_count(int kind, int stream, bit definite);
     bit counted = kind <= int'(ERR_STREAM_RANGE) && stream < cfg.num_streams;
@@ -1019,7 +1041,9 @@ class mkc_tb_ref_model;
            (!left.tag_valid || left.tag == right.tag && left.line_addr == right.line_addr);
   endfunction
 
-  // Records of one type come in event order, and a lost record leaves a gap.
+  // Records of one type come in event order, and a lost record leaves a gap. Events of one
+  // cycle, such as an AW and an AR, may come in either order, and timeouts fire in an order the
+  // model does not know.
   function void check_record(mkc_tb_log_record seen);
     if (seen.kind >= NUM_ERR_TYPES) begin
       mkc_tb_error($sformatf("log record of unknown %s", seen.describe()));
@@ -1029,11 +1053,15 @@ class mkc_tb_ref_model;
       mkc_tb_error($sformatf("log record without a tag carries a tag or line: %s", seen.describe()));
     end
     foreach (log_exact[seen.kind][position]) begin
-      if (same_record(log_exact[seen.kind][position], seen)) begin
-        records_skipped += position;
-        for (int count = 0; count <= position; count++) void'(log_exact[seen.kind].pop_front());
-        return;
+      mkc_tb_log_record match = log_exact[seen.kind][position];
+      if (!same_record(match, seen)) continue;
+      log_exact[seen.kind].delete(position);
+      if (seen.kind == int'(ERR_WR_TIMEOUT) || seen.kind == int'(ERR_RD_TIMEOUT)) return;
+      while (log_exact[seen.kind].size() > 0 && log_exact[seen.kind][0].cycle < match.cycle) begin
+        void'(log_exact[seen.kind].pop_front());
+        records_skipped++;
       end
+      return;
     end
     foreach (log_possible[position]) begin
       if (same_record(log_possible[position], seen)) begin

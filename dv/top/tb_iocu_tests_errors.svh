@@ -9,9 +9,10 @@ function automatic void configure_error_test();
       cfg.rd_poison_permille = 8;
       cfg.late_cycles        = 1500;
       cfg.num_bursts         = 400;
+      cfg.max_cycles         = 100000;
     end
     "retry_older", "fail_after_completed", "timeout_race", "reenable_reads", "drain_reenable",
-    "relaxed_fence": begin
+    "relaxed_fence", "wbuf_ded": begin
       cfg.aw_valid_percent = 100;
       cfg.w_valid_percent  = 100;
       cfg.ar_valid_percent = 100;
@@ -151,11 +152,13 @@ task automatic check_counters();
   logic [31:0] overflow;
   logic [31:0] log_status;
   longint      total = 0;
+  string       text = "";
   for (int kind = 0; kind < NUM_ERR_TYPES; kind++) begin
     int low  = ref_model.count_exact[kind];
     int high = low + ref_model.count_possible[kind];
     read_register(int'(REG_COUNTER_BASE) + 4 * kind, value);
     total += value;
+    text = {text, $sformatf(" %0d:%0d(%0d-%0d)", kind, value, low, high)};
     if (value < low || value > high) begin
       mkc_tb_error($sformatf("COUNTER[%0d] is %0d, expected %0d to %0d", kind, value, low, high));
     end
@@ -166,9 +169,10 @@ task automatic check_counters();
     mkc_tb_error($sformatf("counters sum to %0d, but %0d records were popped, %0d wait and %0d were lost",
                            total, log_popped, log_status[15:8], overflow));
   end
-  if (ref_model.records_skipped > overflow) begin
+  mkc_tb_note($sformatf("counters, seen(expected):%s", text));
+  if (ref_model.records_missing() > overflow) begin
     mkc_tb_error($sformatf("%0d expected records never reached the log, LOG_OVERFLOW is %0d",
-                           ref_model.records_skipped, overflow));
+                           ref_model.records_missing(), overflow));
   end
   for (int stream = 0; stream < NUM_STREAMS; stream++) begin
     int low  = ref_model.stream_errors_exact[stream];
@@ -219,8 +223,8 @@ endtask
 
 // RANDOM ERROR TRAFFIC
 // Completion errors, read errors and poison, device poison and late responses across many
-// streams in both B modes. Timeouts are short so late responses land after them. With
-// +drop_lines=N, N single-line bursts on lines of their own lose their response, each with an
+// streams in both B modes. Timeouts are short so late responses land after them. +range=P
+// sends P% of the bursts to a stream number out of range. With +drop_lines=N, N single-line bursts on lines of their own lose their response, each with an
 // ID of its own because a late-mode B behind a lost completion never comes.
 task automatic test_rand_errors();
   int streams = (NUM_STREAMS < 16) ? NUM_STREAMS : 16;
@@ -232,7 +236,7 @@ task automatic test_rand_errors();
     write_late_mode(stream, $urandom_range(1));
   end
   traffic.use_streams(streams);
-  if (NUM_STREAMS < MAX_STREAMS) traffic.out_of_range_percent = 3;
+  void'($value$plusargs("range=%d", traffic.out_of_range_percent));
   fork
     error_service(streams, 3000);
   join_none
@@ -762,6 +766,10 @@ task automatic test_drain_reenable();
   end
 endtask
 
+function automatic string signed_offset(int offset);
+  return (offset < 0) ? $sformatf("%0d", offset) : $sformatf("+%0d", offset);
+endfunction
+
 // FAILURE WITH A RELAXED WRITE HOLDING AN OK COMPLETION AND A FENCED STRICT READ
 // The relaxed write completes delta cycles from the failing completion (cycle F). It may commit
 // only with its acknowledge at the port by F + the window, and the strict read that waits on
@@ -801,9 +809,9 @@ task automatic test_relaxed_fence();
       if (!reader.ops[index].rerror) mkc_tb_error($sformatf("round %0d: fenced %s answered OKAY", round,
                                                             reader.ops[index].describe()));
     end
-    mkc_tb_note($sformatf("relaxed write completed at F%0s%0d: %s in cycle F+%0d", deltas[round] < 0 ? "" : "+",
-                          deltas[round], relaxed.ops[0].committed ? "commit" : "abort",
-                          relaxed.ops[0].ack_cycle - failure_cycle));
+    mkc_tb_note($sformatf("relaxed write completed in cycle F%s, %s in cycle F%s", signed_offset(deltas[round]),
+                          relaxed.ops[0].committed ? "commit" : "abort",
+                          signed_offset(int'(relaxed.ops[0].ack_cycle - failure_cycle))));
     drain_log();
     clear_interrupts();
     wait_stream_state(stream, STREAM_CONTAINED, 1, 100, reached);
@@ -811,4 +819,80 @@ task automatic test_relaxed_fence();
     stream_command(stream, 2);
     wait_cycles(4);
   end
+endtask
+
+// PARTIAL WRITE WITH A WRITE BUFFER DOUBLE-BIT ERROR
+// Two bits of one chunk of a partial write are flipped in the write buffer. In a chunk with a
+// strobed byte the flit carries poison on it and the write fails, with F at its last data flit.
+// In a chunk with no strobed byte the flips are ignored. The hook comes from the bound
+// injection module, so the build must define MKC_TB_RAM_INJECT along with it.
+task automatic test_wbuf_ded();
+`ifdef MKC_TB_RAM_INJECT
+  start_up();
+  for (int round = 0; round < 4; round++) begin
+    int          stream  = (round * 3) % NUM_STREAMS;
+    bit          enabled = (round % 2 == 0);
+    int          chunk   = enabled ? 5 : 6;
+    int          chunks_per_row = cfg.row_bytes / 8;
+    int          row     = chunk / chunks_per_row;
+    int          bit_a   = (chunk % chunks_per_row) * 64 + mkc_tb_range(0, 31);
+    int          bit_b   = bit_a + mkc_tb_range(1, 32);
+    longint      line    = fresh_line();
+    line_mask_t  mask    = '0;
+    mkc_tb_burst partial;
+    mkc_tb_burst successor;
+    logic [31:0] count_start;
+    logic [31:0] count_end;
+    int unsigned flips_start = u_dut.u_ram_inject.mkc_tb_wbuf_injected();
+    bit          reached;
+    read_register(int'(REG_COUNTER_BASE) + 4 * int'(ERR_WBUF_DED), count_start);
+    write_late_mode(stream, round / 2);
+
+    // bytes 0 to 19 and 40 to 43: chunks 0 and 1 whole, 2 and 5 in part
+    for (int index = 0; index < 20; index++) mask[index] = 1'b1;
+    for (int index = 40; index < 44; index++) mask[index] = 1'b1;
+    partial = traffic.make_full_write(stream, line, 1, 60, 0);
+    foreach (partial.wstrb[beat]) begin
+      partial.wstrb[beat] = '0;
+      for (int lane = 0; lane < cfg.row_bytes; lane++) partial.wstrb[beat][lane] = mask[beat * cfg.row_bytes + lane];
+      partial.wuser[beat] = '0;
+    end
+    partial.ops[0].mask   = '0;
+    partial.ops[0].data   = '0;
+    partial.ops[0].poison = '0;
+    partial.merge_write_data(cfg.row_bytes);
+    if (enabled) ref_model.buffer_errors[partial.ops[0].uid] = line_poison_t'(1) << chunk;
+    successor = traffic.make_full_write(stream, fresh_line(), 1, 61, 0);
+
+    u_dut.u_ram_inject.mkc_tb_inject_wbuf(-1, row, bit_a, bit_b);
+    traffic.aw_queue.push_back(partial);
+    traffic.aw_queue.push_back(successor);
+    wait_quiet();
+
+    if (u_dut.u_ram_inject.mkc_tb_wbuf_injected() != flips_start + 1 ||
+        u_dut.u_ram_inject.mkc_tb_wbuf_last_slot() != partial.ops[0].tag) begin
+      mkc_tb_error($sformatf("round %0d: the flips did not land in the slot of the partial write (tag %0d)", round,
+                             partial.ops[0].tag));
+    end
+    read_register(int'(REG_COUNTER_BASE) + 4 * int'(ERR_WBUF_DED), count_end);
+    if (count_end != count_start + 32'(enabled)) begin
+      mkc_tb_error($sformatf("round %0d: COUNTER[%0d] went from %0d to %0d with the error in %s chunk", round,
+                             ERR_WBUF_DED, count_start, count_end, enabled ? "a strobed" : "an empty"));
+    end
+    if (enabled == partial.ops[0].committed) begin
+      mkc_tb_error($sformatf("round %0d: the partial write %s", round, enabled ? "committed over a double-bit error" :
+                             "did not commit with the error in an empty chunk"));
+    end
+    drain_log();
+    clear_interrupts();
+    if (enabled) begin
+      wait_stream_state(stream, STREAM_CONTAINED, 1, 100, reached);
+      if (!reached) mkc_tb_error($sformatf("round %0d: stream %0d not contained and idle", round, stream));
+      stream_command(stream, 2);
+      wait_cycles(4);
+    end
+  end
+`else
+  mkc_tb_error("wbuf_ded needs the write buffer injection hook, and this build has none");
+`endif
 endtask
