@@ -96,7 +96,7 @@ last column names the test or run that covers each row.
      - A per-stream failure-pending bit, set in the cycle the failure is seen,
        stops commit picks and fence releases of the stream until the marks
        are in place. Error completions never clear fence bits.
-     - the ``order_engine_*`` directed case and the cycle model in *Protocol models*; the top-level directed test is not yet written
+     - the ``order_engine_*`` directed case, the cycle model in *Protocol models* and ``top_relaxed_fence_*``
    * - R10
      - medium
      - The bridge is reset while the home blocks lines for it and holds

@@ -209,25 +209,25 @@ Requirements and tests
      - ``frontend_*``, ``top_rand_*``
    * - Fabric poison and data errors returned with SLVERR
      - Model RRESP and RUSER per row
-     - not yet written
+     - ``top_rand_errors_*``
    * - Buffer SECDED, single and double bit errors
      - Injected flips, model responses and counters
      - ``frontend_*`` (write buffer); read buffer not yet written
    * - A failure aborts every younger uncommitted write
      - Failure scoreboard, F+2 rule
-     - not yet written
+     - ``top_rand_errors_*``, ``top_fail_after_completed_*``, ``top_relaxed_fence_*``
    * - Contained stream answers SLVERR without the fabric
      - Model responses, no fabric message for the stream
-     - not yet written
+     - ``top_fail_after_completed_*``, ``top_rand_errors_*``
    * - Error logged and interrupt within 16 cycles
      - Log records against the model, ``irq`` by F+16
-     - not yet written
+     - ``top_fail_after_completed_*``, ``top_rand_errors_*``
    * - Drain and re-enable without reset
      - Register sequence under traffic
-     - not yet written
+     - ``top_drain_reenable_*``, ``top_fail_after_completed_*``
    * - Timeouts
      - Model window, late messages, abort acknowledge
-     - not yet written
+     - ``top_rand_errors_late_*``, ``top_rand_errors_drop_*``, ``top_timeout_race_*``
    * - Unexpected fabric messages
      - Injected messages, ``ERR_PROTOCOL`` records
      - ``fabric_port_*``
@@ -236,19 +236,19 @@ Requirements and tests
      - ``regs_header*``, ``top_regs_basic_*``
    * - Retried write older than successors holding completions
      - Directed case, commit order scoreboard
-     - not yet written
+     - ``top_retry_older_*``
    * - Failure after every successor has completed
      - Directed case, failure scoreboard
-     - not yet written
+     - ``top_fail_after_completed_*``
    * - Timeout in the cycle its late completion arrives
      - Directed case, both outcomes
-     - not yet written
+     - ``top_timeout_race_*``
    * - Partial write with a double-bit buffer error
      - Directed case, flit poison and abort
-     - not yet written
+     - ``top_wbuf_ded_*``
    * - Re-enable while reads are in flight
      - Directed case, decided outcomes kept
-     - not yet written
+     - ``top_reenable_reads_*``
    * - Strict writes, one stream, 0.9 lines per cycle
      - Throughput test, default configuration, ``RESULT`` with tracker lifetime
      - ``top_wr_throughput_default``
@@ -262,8 +262,8 @@ Requirements and tests
      - Mixed throughput test
      - ``top_mixed_throughput_default``
    * - Failing completion to interrupt within 16 cycles
-     - Latency measured per failure
-     - not yet written
+     - Latency measured per failure, ``RESULT irq_latency_max``
+     - every ``top_*`` run with a failing completion
    * - Reset alone, in mid-traffic, and access in cycle 1 after reset
      - Reset tests with AW, AR and APB in cycle 1, then traffic to the same
        lines

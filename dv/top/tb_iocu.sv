@@ -200,6 +200,7 @@ module tb_iocu
   int              w_beat_index;
   bit              w_driving;
   bit              test_done;
+  bit              apb_polling;         // background register polls are no progress
 
   // INTERRUPT LATENCY
   localparam int   IRQ_LATENCY_LIMIT = 16;
@@ -352,7 +353,7 @@ module tb_iocu
                        beat_poison_t'(axi_ruser), cycle);
       last_progress = cycle;
     end
-    if (apb_psel && apb_penable && apb_pready) last_progress = cycle;
+    if (apb_psel && apb_penable && apb_pready && !apb_polling) last_progress = cycle;
 
     if (cfg.verbose > 2 && cycle < reset_release_cycle + 40 || cycle >= cfg.trace_from && cycle < cfg.trace_to) begin
       mkc_tb_note($sformatf("ports: rx valid %b%b%b credit %b%b%b, tx credit %b%b%b%b valid %b%b%b%b, pready %b",

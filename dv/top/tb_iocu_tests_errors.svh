@@ -190,6 +190,7 @@ endtask
 // streams, after the idle bit if it comes within the limit and without it otherwise.
 task automatic error_service(int streams, int idle_limit);
   service_running = 1;
+  apb_polling     = 1;
   for (int stream = 0; stream < MAX_STREAMS; stream++) contained_since[stream] = -1;
   while (!service_stop) begin
     for (int waited = 0; waited < 150 && !irq && !service_stop; waited++) wait_cycles(1);
@@ -212,6 +213,7 @@ task automatic error_service(int streams, int idle_limit);
       end
     end
   end
+  apb_polling     = 0;
   service_running = 0;
 endtask
 
