@@ -84,7 +84,7 @@ Figures from the runs named in the last column. Each figure names the make targe
 | reads, 16 random IDs, bursts of 1 to 8 lines, latency 60 to 100 | 0.9 lines per cycle | 0.946, slot lifetime 100.3 cycles | `make test` (`top_rd_throughput_default`) |
 | strict reads and writes in one stream at once | 0.66 lines per cycle each way | writes 0.698, reads 0.595 (missed) | `make test` (`top_mixed_throughput_default`) |
 | commit rate of the ordering engine with every completion present | 1 line per cycle | 1.000 at 8, 32, 64 and 128 write trackers | `make test` (`order_engine_*`) |
-| failing completion to interrupt | 16 cycles | not measured yet | |
+| failing completion to interrupt | 16 cycles | 4 cycles, worst over every failing completion of the error runs | `make test` (`top_rand_errors_*`, `top_fail_after_completed_*`, `top_relaxed_fence_*`, `top_reenable_reads_*`) |
 | default design at 333 MHz, ASAP7, before placement | no negative slack | worst setup slack -0.134 ns at the slow corner (780 endpoints, all in the ordering engine), worst hold slack -0.002 ns at the fast corner (flops into the register-file macros, before clock tree and hold repair), 430,827 cells, 63,704 um2, 49 minutes | `make synth` |
 | message model (2 streams, 2 slices, 3 write tags, 1 read tag) | no error, no deadlock | 3,328,046 states, no error | `make model` |
 | commit pipeline cycle model (1 stream, 3 tags, 1 fence entry) | no error, no deadlock | 399,254 states, no error | `make model` |
@@ -106,6 +106,21 @@ Failing tests:
 - `top_rand_drop_mixed`: with 1% of home responses dropped, writes younger than a timed-out
   write of the stream get their completions but are never acknowledged, and their lines stay
   blocked at the home until the cycle watchdog fires.
+- `top_rand_errors_default`, `top_rand_errors_late_mixed`: because the stream state is read
+  when a burst leaves the AW input buffer (as for `top_regs_basic_*`), a burst accepted while
+  its stream is contained reaches the fabric after a later re-enable and gets an OKAY B.
+- `top_rand_errors_drop_default`: a write burst accepted before a failure and not yet split is
+  not marked, the stream reads idle while it waits, and after the re-enable its lines commit
+  about 400 cycles after the failure.
+- `top_rand_errors_poison_default`, `top_rand_errors_poison_large`: `EVT_DEV_POISON` events
+  are counted but never written to the log, and `LOG_OVERFLOW` does not count them.
+- `top_rand_errors_range_mixed`: an `ERR_STREAM_RANGE` record of an AR carries fabric tag
+  `NUM_WR_TRACKERS` although its tag valid bit is 0.
+- `top_fail_after_completed_default`, `top_fail_after_completed_mixed`: `irq` falls in the third
+  cycle after an `INT_CLEAR` write, one cycle later than the specification allows. An
+  `INT_MASK` write takes effect in time.
+- `top_wbuf_ded_default`, `top_wbuf_ded_mixed`: the write buffer injection hook is not yet built
+  into the top-level bench, so the partial write with a double-bit error cannot run.
 
 Missed targets (each is the requirements' figure, measured by `make test`):
 
@@ -120,13 +135,7 @@ Missed targets (each is the requirements' figure, measured by `make test`):
 
 Not yet built or not yet run:
 
-- Directed top-level tests of the error paths and corner cases: a retried write older than
-  completed successors, a failure after every successor has completed, a timeout in the cycle
-  of its late completion, a partial write with a double-bit buffer error, re-enabling a stream
-  with reads in flight, drain and re-enable through APB (design review rows R6 to R9 have no
-  top-level test yet).
-- The failing-completion-to-interrupt latency is checked by an assertion in the containment
-  checker (16 cycles) but not measured and printed by a test.
+- Design review rows R6 to R8 have no directed top-level test yet.
 - A directed test for the protocol model's tag-reuse counterexample (*Protocol models*): the
   home obligation is in the specification, and the home model does not yet hold requests on it.
 - The mutant table (`dv/mutants/table.tsv`, 30 deliberate test bugs, 15 in control logic) is
