@@ -1127,6 +1127,23 @@ class mkc_tb_ref_model;
     return count;
   endfunction
 
+  // A burst of the stream accepted by the given cycle that still waits for its response
+  function mkc_tb_burst open_burst(int stream, longint accepted_by);
+    foreach (b_queue[id]) begin
+      foreach (b_queue[id][position]) begin
+        mkc_tb_burst burst = b_queue[id][position];
+        if (burst.stream == stream && burst.addr_cycle <= accepted_by) return burst;
+      end
+    end
+    foreach (r_queue[id]) begin
+      foreach (r_queue[id][position]) begin
+        mkc_tb_burst burst = r_queue[id][position];
+        if (burst.stream == stream && burst.addr_cycle <= accepted_by) return burst;
+      end
+    end
+    return null;
+  endfunction
+
   // END OF TEST
   function void final_check();
     foreach (b_queue[id]) begin

@@ -64,7 +64,7 @@ function automatic void configure_test();
       cfg.write_line_limit = (NUM_WR_TRACKERS / 2 > 4) ? NUM_WR_TRACKERS / 2 : 4;
     end
     "rand_errors", "retry_older", "fail_after_completed", "timeout_race", "reenable_reads",
-    "drain_reenable", "relaxed_fence", "wbuf_ded": configure_error_test();
+    "drain_reenable", "relaxed_fence", "wbuf_ded", "unsplit_at_failure": configure_error_test();
     default: ;
   endcase
 endfunction
@@ -90,6 +90,7 @@ task automatic run_test();
     "drain_reenable":       test_drain_reenable();
     "relaxed_fence":        test_relaxed_fence();
     "wbuf_ded":             test_wbuf_ded();
+    "unsplit_at_failure":   test_unsplit_at_failure();
     default: mkc_tb_error($sformatf("unknown test %s", cfg.test));
   endcase
 endtask

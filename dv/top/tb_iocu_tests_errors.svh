@@ -12,7 +12,7 @@ function automatic void configure_error_test();
       cfg.max_cycles         = 100000;
     end
     "retry_older", "fail_after_completed", "timeout_race", "reenable_reads", "drain_reenable",
-    "relaxed_fence", "wbuf_ded": begin
+    "relaxed_fence", "wbuf_ded", "unsplit_at_failure": begin
       cfg.aw_valid_percent = 100;
       cfg.w_valid_percent  = 100;
       cfg.ar_valid_percent = 100;
@@ -91,6 +91,15 @@ task automatic read_stream_status(int stream, output int state, output bit idle,
   if (slverr || state > 2 || !allowed[state] || value[15:5] != 0 || value[3:2] != 0) begin
     mkc_tb_error($sformatf("S_STATUS[%0d] reads 0x%08h in cycle %0d, allowed states %b", stream, value,
                            access_cycle, allowed));
+  end
+
+  // The idle bit may lag by 4 cycles, so only bursts accepted 5 or more cycles ago count.
+  if (idle) begin
+    mkc_tb_burst waiting = ref_model.open_burst(stream, access_cycle - 5);
+    if (waiting != null) begin
+      mkc_tb_error($sformatf("S_STATUS[%0d] reads idle in cycle %0d while %s (AW or AR cycle %0d) has no response",
+                             stream, access_cycle, waiting.describe(), waiting.addr_cycle));
+    end
   end
 endtask
 
@@ -897,4 +906,67 @@ task automatic test_wbuf_ded();
 `else
   mkc_tb_error("wbuf_ded needs the write buffer injection hook, and this build has none");
 `endif
+endtask
+
+// A BURST STILL WAITING TO BE SPLIT WHEN ITS STREAM FAILS
+// A write burst of the stream is accepted before the failure, but its W data comes 400 cycles
+// later, so it is not fully split when the older write fails. It must be marked: no line of it
+// commits, the stream is not idle while it waits, and the mark holds across a re-enable made
+// before the stream goes idle.
+task automatic test_unsplit_at_failure();
+  start_up();
+  for (int round = 0; round < 4; round++) begin
+    int          stream = (round * 5) % NUM_STREAMS;
+    bit          early_reenable = (round >= 2);
+    longint      line = fresh_line();
+    longint      failure_cycle;
+    mkc_tb_burst failing;
+    mkc_tb_burst held;
+    bit          reached;
+    int          state;
+    bit          idle;
+    int          count;
+    write_late_mode(stream, round % 2);
+    home.cmp_status_line[line] = FAB_NONDATA_ERR;
+    home.wr_latency_line[line] = 40;
+    failing = traffic.make_full_write(stream, line, 1, 70, 0);
+    held    = traffic.make_full_write(stream, fresh_line(), 3, 71, 0);
+    held.w_lag = 400;
+    traffic.aw_queue.push_back(failing);
+    traffic.aw_queue.push_back(held);
+    while (failing.ops[0].cmp_cycle < 0) wait_cycles(1);
+    failure_cycle = failing.ops[0].cmp_cycle;
+    if (held.addr_cycle < 0 || held.addr_cycle >= failure_cycle) begin
+      mkc_tb_error($sformatf("round %0d: the held burst was accepted in cycle %0d, not before the failure in cycle %0d",
+                             round, held.addr_cycle, failure_cycle));
+    end
+    while (edge_count < failure_cycle + 8) wait_cycles(1);
+    read_stream_status(stream, state, idle, count);
+    if (state != STREAM_CONTAINED) mkc_tb_error($sformatf("round %0d: stream %0d state %0d after the failure", round, stream, state));
+    if (early_reenable) begin
+      stream_command(stream, 2);
+      wait_cycles(4);
+    end
+    for (int poll = 0; poll < 6; poll++) begin
+      wait_cycles(40);
+      read_stream_status(stream, state, idle, count);
+    end
+    wait_quiet();
+    foreach (held.ops[index]) begin
+      if (held.ops[index].committed) begin
+        mkc_tb_error($sformatf("round %0d: %s, accepted before the failure in cycle %0d, committed in cycle %0d", round,
+                               held.ops[index].describe(), failure_cycle, held.ops[index].ack_cycle));
+      end
+    end
+    drain_log();
+    clear_interrupts();
+    if (!early_reenable) begin
+      wait_stream_state(stream, STREAM_CONTAINED, 1, 100, reached);
+      if (!reached) mkc_tb_error($sformatf("round %0d: stream %0d not contained and idle", round, stream));
+      stream_command(stream, 2);
+      wait_cycles(4);
+    end
+    traffic.aw_queue.push_back(traffic.make_full_write(stream, fresh_line(), 1, 72, 0));
+    wait_quiet();
+  end
 endtask

@@ -112,6 +112,9 @@ Failing tests:
 - `top_rand_errors_drop_default`: a write burst accepted before a failure and not yet split is
   not marked, the stream reads idle while it waits, and after the re-enable its lines commit
   about 400 cycles after the failure.
+- `top_rand_errors_late_default`, `top_rand_errors_mixed`, `top_rand_errors_drop_large`:
+  `S_STATUS` reads idle while an accepted burst of the stream still waits for its response,
+  for example a read burst 18 cycles after its AR.
 - `top_rand_errors_poison_default`, `top_rand_errors_poison_large`: `EVT_DEV_POISON` events
   are counted but never written to the log, and `LOG_OVERFLOW` does not count them.
 - `top_rand_errors_range_mixed`: an `ERR_STREAM_RANGE` record of an AR carries fabric tag
