@@ -14,6 +14,7 @@ class mkc_tb_log_record;
   int     tag;
   longint line_addr;
   longint cycle;
+  bit     any_stream;   // a read the model could not tie to one stream
 
   function string describe();
     return $sformatf("type %0d stream %0d tag valid %0d tag %0d line 0x%0h", kind, stream, tag_valid,
@@ -985,9 +986,9 @@ class mkc_tb_ref_model;
       if (op.rows_from_home[row] && op.row_status[row] != FAB_OK) status_error = 1;
     end
     if (status_error) begin
-      expect_record(ERR_RD_DATA, op.stream, 1, tag, op.line_addr, cycle, !op.timeout_possible);
+      expect_record(ERR_RD_DATA, op.stream, 1, tag, op.line_addr, cycle, !op.timeout_possible, !op.match_unique);
     end else if (op.row_poison != '0) begin
-      expect_record(ERR_RD_POISON, op.stream, 1, tag, op.line_addr, cycle, !op.timeout_possible);
+      expect_record(ERR_RD_POISON, op.stream, 1, tag, op.line_addr, cycle, !op.timeout_possible, !op.match_unique);
     end
   endfunction
 
@@ -1000,16 +1001,23 @@ class mkc_tb_ref_model;
   endfunction
 
   // ERROR LOG
+  // A read request names no stream, so when two reads of one line wait the model may have
+  // given the request to the wrong one. Its record may then carry either stream.
   function void expect_record(int kind, int stream, bit tag_valid, int tag, longint line, longint cycle,
-                              bit definite);
+                              bit definite, bit any_stream = 0);
     mkc_tb_log_record record = new();
     bit               counted = kind <= int'(ERR_STREAM_RANGE) && stream < cfg.num_streams;
-    record.kind      = kind;
-    record.stream    = stream;
-    record.tag_valid = tag_valid;
-    record.tag       = tag;
-    record.line_addr = line;
-    record.cycle     = cycle;
+    record.kind       = kind;
+    record.stream     = stream;
+    record.tag_valid  = tag_valid;
+    record.tag        = tag;
+    record.line_addr  = line;
+    record.cycle      = cycle;
+    record.any_stream = any_stream;
+    if (any_stream) begin
+      for (int other = 0; other < cfg.num_streams && other < MAX_STREAMS; other++) stream_errors_possible[other]++;
+      counted = 0;
+    end
     if (definite) begin
       log_exact[kind].push_back(record);
       count_exact[kind]++;
@@ -1037,7 +1045,8 @@ class mkc_tb_ref_model;
   endfunction
 
   static function bit same_record(mkc_tb_log_record left, mkc_tb_log_record right);
-    return left.kind == right.kind && left.stream == right.stream && left.tag_valid == right.tag_valid &&
+    return left.kind == right.kind && (left.stream == right.stream || left.any_stream || right.any_stream) &&
+           left.tag_valid == right.tag_valid &&
            (!left.tag_valid || left.tag == right.tag && left.line_addr == right.line_addr);
   endfunction
 
@@ -1101,7 +1110,7 @@ class mkc_tb_ref_model;
     if (arrival >= 0 && arrival < low) return;
     op.timeout_possible = 1;
     expect_record(request.is_write ? ERR_WR_TIMEOUT : ERR_RD_TIMEOUT, op.stream, 1, request.tag,
-                  op.line_addr, low, arrival < 0 || arrival > high);
+                  op.line_addr, low, arrival < 0 || arrival > high, !request.is_write && !op.match_unique);
     if (request.is_write) add_failure(op, low, (arrival >= 0 && arrival < high) ? arrival : high,
                                       arrival < 0 || arrival > high);
   endfunction
