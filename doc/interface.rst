@@ -1422,7 +1422,7 @@ Where requests meet
    * - A write fails while a younger relaxed write of its stream holds an OK
        completion
      - The relaxed write commits if its acknowledge is at the port by cycle
-       F+2, and otherwise acknowledges abort.
+       F+3, and otherwise acknowledges abort.
    * - A second failure in a CONTAINED stream
      - Logged and counted. It aborts the writes younger than itself, and the
        stream stays CONTAINED.

@@ -1,4 +1,5 @@
 -f rtl/mkc_iocu.f
++define+MKC_TB_RAM_INJECT
 +incdir+dv/top
 dv/checkers/mkc_axi_frontend_checker.sv
 dv/checkers/mkc_ram_inject.sv

@@ -66,6 +66,8 @@ function automatic void configure_test();
       cfg.read_percent     = 10;
       cfg.write_line_limit = (NUM_WR_TRACKERS / 2 > 4) ? NUM_WR_TRACKERS / 2 : 4;
     end
+    "rand_errors", "retry_older", "fail_after_completed", "timeout_race", "reenable_reads",
+    "drain_reenable", "relaxed_fence", "wbuf_ded", "unsplit_at_failure": configure_error_test();
     default: ;
   endcase
 endfunction
@@ -94,6 +96,15 @@ task automatic run_test();
     "drop_w_lag":        test_drop_w_lag();
     "tag_reuse_ack":     test_tag_reuse_ack();
     "retry_timing":      test_retry_timing();
+    "rand_errors":          test_rand_errors();
+    "retry_older":          test_retry_older();
+    "fail_after_completed": test_fail_after_completed();
+    "timeout_race":         test_timeout_race();
+    "reenable_reads":       test_reenable_reads();
+    "drain_reenable":       test_drain_reenable();
+    "relaxed_fence":        test_relaxed_fence();
+    "wbuf_ded":             test_wbuf_ded();
+    "unsplit_at_failure":   test_unsplit_at_failure();
     default: mkc_tb_error($sformatf("unknown test %s", cfg.test));
   endcase
 endtask
@@ -481,3 +492,5 @@ task automatic test_alloc_retire_race();
   end
   wait_quiet();
 endtask
+
+`include "tb_iocu_tests_errors.svh"
