@@ -1,4 +1,4 @@
-// Write buffer: one SECDED-protected line per write tag, byte masks and poison in flops.
+// Write buffer: one SECDED-protected line per write tag, with its byte mask, poison and stream.
 module mkc_fe_wbuf
   import mkc_pkg::*;
 #(
@@ -47,21 +47,22 @@ module mkc_fe_wbuf
   localparam int unsigned CHECK_BITS = POISON_W * CHECK_W;
   localparam int unsigned WORD_W = DATA_WIDTH + CHECK_BITS;
 
-  logic [LINE_BYTES-1:0] mask_q   [NUM_WR_TRACKERS];
-  logic [CHUNKS-1:0]     poison_q [NUM_WR_TRACKERS];
-  mkc_stream_t           stream_q [NUM_WR_TRACKERS];
+  typedef struct packed {
+    mkc_stream_t           stream;
+    logic [CHUNKS-1:0]     poison;
+    logic [LINE_BYTES-1:0] mask;
+  } line_info_t;
 
   logic [CHECK_BITS-1:0] write_check;
-  logic [RAM_ADDR_W-1:0]     write_addr;
-  logic [RAM_ADDR_W-1:0]     read_addr;
+  logic [RAM_ADDR_W-1:0] write_addr;
+  logic [RAM_ADDR_W-1:0] read_addr;
   logic [WORD_W-1:0]     read_word;
+  line_info_t            write_info;
+  line_info_t            read_info;
 
-  // read pipeline: s1 RAM access, s2 RAM output registered, then decoded into the outputs
+  // read pipeline: s1 RAM outputs, s2 registered, then decoded into the outputs
   logic                  valid_s1_q;
   mkc_idx_t              tag_s1_q;
-  logic [STRB_W-1:0]     mask_s1_q;
-  logic [POISON_W-1:0]   poison_s1_q;
-  mkc_stream_t           stream_s1_q;
   logic                  valid_s2_q;
   mkc_idx_t              tag_s2_q;
   logic [STRB_W-1:0]     mask_s2_q;
@@ -75,22 +76,26 @@ module mkc_fe_wbuf
   logic [POISON_W-1:0]   chunk_single;
   logic [POISON_W-1:0]   chunk_double;
 
-  // ROW ADDRESS
+  // ROW ADDRESS AND MASK SELECT
   if (ROWS == 1) begin : g_one_row
     assign write_addr  = RAM_ADDR_W'(row_tag[SLOT_W-1:0]);
     assign read_addr   = RAM_ADDR_W'(fp_fe_wbuf_rd_tag[SLOT_W-1:0]);
-    assign read_mask   = mask_q[fp_fe_wbuf_rd_tag[SLOT_W-1:0]];
-    assign read_poison = poison_q[fp_fe_wbuf_rd_tag[SLOT_W-1:0]];
+    assign read_mask   = read_info.mask;
+    assign read_poison = read_info.poison;
   end else begin : g_two_rows
-    logic [LINE_BYTES-1:0] tag_mask;
-    logic [CHUNKS-1:0]     tag_poison;
+    logic beat_s1_q;
+
+    always_ff @(posedge clk) begin
+      if (fp_fe_wbuf_rd_valid) begin
+        beat_s1_q <= fp_fe_wbuf_rd_beat;
+      end
+    end
 
     assign write_addr  = {row_tag[SLOT_W-1:0], row_index};
     assign read_addr   = {fp_fe_wbuf_rd_tag[SLOT_W-1:0], fp_fe_wbuf_rd_beat};
-    assign tag_mask    = mask_q[fp_fe_wbuf_rd_tag[SLOT_W-1:0]];
-    assign tag_poison  = poison_q[fp_fe_wbuf_rd_tag[SLOT_W-1:0]];
-    assign read_mask   = fp_fe_wbuf_rd_beat ? tag_mask[STRB_W+:STRB_W] : tag_mask[0+:STRB_W];
-    assign read_poison = fp_fe_wbuf_rd_beat ? tag_poison[POISON_W+:POISON_W] : tag_poison[0+:POISON_W];
+    assign read_mask   = beat_s1_q ? read_info.mask[STRB_W+:STRB_W] : read_info.mask[0+:STRB_W];
+    assign read_poison = beat_s1_q ? read_info.poison[POISON_W+:POISON_W]
+                                   : read_info.poison[0+:POISON_W];
   end
 
   // ENCODE AND STORE
@@ -115,13 +120,24 @@ module mkc_fe_wbuf
   );
 
   // MASK, POISON AND STREAM PER TAG
-  always_ff @(posedge clk) begin
-    if (line_write) begin
-      mask_q[line_tag[SLOT_W-1:0]]   <= line_mask;
-      poison_q[line_tag[SLOT_W-1:0]] <= line_poison;
-      stream_q[line_tag[SLOT_W-1:0]] <= line_stream;
-    end
-  end
+  // The line is written together with its last row, so a read in any later
+  // cycle finds both in their RAMs and they come out side by side in s1.
+  assign write_info.stream = line_stream;
+  assign write_info.poison = line_poison;
+  assign write_info.mask   = line_mask;
+
+  mkc_ram_1r1w #(
+    .WIDTH ($bits(line_info_t)),
+    .DEPTH (NUM_WR_TRACKERS)
+  ) u_line_ram (
+    .clk       (clk),
+    .wr_en_i   (line_write),
+    .wr_addr_i (line_tag[SLOT_W-1:0]),
+    .wr_data_i (write_info),
+    .rd_en_i   (fp_fe_wbuf_rd_valid),
+    .rd_addr_i (fp_fe_wbuf_rd_tag[SLOT_W-1:0]),
+    .rd_data_o (read_info)
+  );
 
   // READ PIPELINE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -138,16 +154,13 @@ module mkc_fe_wbuf
 
   always_ff @(posedge clk) begin
     if (fp_fe_wbuf_rd_valid) begin
-      tag_s1_q    <= fp_fe_wbuf_rd_tag;
-      mask_s1_q   <= read_mask;
-      poison_s1_q <= read_poison;
-      stream_s1_q <= stream_q[fp_fe_wbuf_rd_tag[SLOT_W-1:0]];
+      tag_s1_q <= fp_fe_wbuf_rd_tag;
     end
     if (valid_s1_q) begin
       tag_s2_q    <= tag_s1_q;
-      mask_s2_q   <= mask_s1_q;
-      poison_s2_q <= poison_s1_q;
-      stream_s2_q <= stream_s1_q;
+      mask_s2_q   <= read_mask;
+      poison_s2_q <= read_poison;
+      stream_s2_q <= read_info.stream;
       word_s2_q   <= read_word;
     end
   end
