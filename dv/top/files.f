@@ -11,6 +11,7 @@ dv/checkers/mkc_irq_checker.sv
 dv/checkers/mkc_order_engine_checker.sv
 dv/checkers/mkc_ram_1r1w_checker.sv
 dv/checkers/mkc_rd_tracker_checker.sv
+dv/checkers/mkc_rt_burst_table_checker.sv
 dv/checkers/mkc_regs_checker.sv
 dv/checkers/mkc_rr_arbiter_checker.sv
 dv/checkers/mkc_secded_dec_checker.sv

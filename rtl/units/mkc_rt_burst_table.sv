@@ -172,6 +172,14 @@ module mkc_rt_burst_table
   assign end_pick       = pick_onehot & end_flag;
   assign end_pick_valid = |end_pick;
 
+  // UNTAGGED BEATS
+  // Only the arriving burst adds beats, so one adder serves every entry.
+  logic [NRD-1:0]           untagged_arrive;
+  logic [BURST_BEATS_W-1:0] arrive_beats_sum;
+
+  assign untagged_arrive  = arrive_vec & {NRD{~fe_all_rd_alloc.has_tag}};
+  assign arrive_beats_sum = untagged_beats_q[op_burst_sel] + op_beats;
+
   // LIST UPDATE
   line_ref_t      fresh_line;
   line_ref_t      next_head    [NRD];
@@ -222,9 +230,12 @@ module mkc_rt_burst_table
       list_en[b] = burst_alloc_vec[b] | arrive_vec[b] | pick_onehot[b] | head_hit[b]
                  | second_hit[b] | (lookup_valid_q & (lookup_burst_q == mkc_idx_t'(b)));
 
-      untagged_beats_d[b] = ((untagged_pick[b] | burst_alloc_vec[b]) ? '0 : untagged_beats_q[b])
-                          + ((arrive_vec[b] & ~fe_all_rd_alloc.has_tag) ? op_beats : '0);
-      untagged_en[b]      = burst_alloc_vec[b] | arrive_vec[b] | untagged_pick[b];
+      if (untagged_pick[b] | burst_alloc_vec[b]) begin
+        untagged_beats_d[b] = untagged_arrive[b] ? op_beats : '0;
+      end else begin
+        untagged_beats_d[b] = arrive_beats_sum;
+      end
+      untagged_en[b] = burst_alloc_vec[b] | untagged_arrive[b] | untagged_pick[b];
     end
   end
 
@@ -429,16 +440,32 @@ module mkc_rt_burst_table
   assign rt_fe_burst_free_idx = mkc_idx_t'(free_sel);
   assign bt_tt_relaxed        = relaxed_q;
 
-  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream_busy
-    logic [NRD-1:0] member;
+  // STREAM BUSY
+  // Each stream counts its live bursts, so no entry is compared against every stream. The
+  // retiring entry still holds its stream in that cycle, even if it is allocated again.
+  localparam int unsigned LIVE_COUNT_W = $clog2(NRD + 1);
 
-    always_comb begin
-      for (int unsigned b = 0; b < NRD; b++) begin
-        member[b] = live_q[b] & (stream_q[b] == mkc_stream_t'(s));
+  logic [LIVE_COUNT_W-1:0] stream_live_q [NUM_STREAMS];
+  mkc_stream_t             retire_stream;
+
+  assign retire_stream = stream_q[TAG_SEL_W'(rp_bt_burst_retire.tag)];
+
+  for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream_busy
+    logic stream_up;
+    logic stream_down;
+
+    assign stream_up   = fe_all_rburst_alloc.valid & (fe_all_rburst_alloc.stream == mkc_stream_t'(s));
+    assign stream_down = rp_bt_burst_retire.valid & (retire_stream == mkc_stream_t'(s));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        stream_live_q[s] <= '0;
+      end else if (stream_up != stream_down) begin
+        stream_live_q[s] <= stream_up ? stream_live_q[s] + 1'b1 : stream_live_q[s] - 1'b1;
       end
     end
 
-    assign bt_stream_busy[s] = |member;
+    assign bt_stream_busy[s] = stream_live_q[s] != '0;
   end
 
   logic unused_inputs;
