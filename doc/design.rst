@@ -126,6 +126,14 @@ double-bit nor a single-bit error. A corrected single-bit error is reported on
 ``fe_cu_err`` as ``EVT_WBUF_SEC``, and a line written with poison as
 ``EVT_DEV_POISON``.
 
+The byte mask, poison and stream of each line are kept in a second RAM of one
+row per tag, written in the same cycle as the line's last data row. Every read
+request addresses both RAMs, so the mask and poison come out beside the data
+in the RAM output stage and a line can be read from the cycle after its write.
+At 256 bits the row half of the mask and poison is picked after the RAM. No
+other logic reads the stored copies, because ``full`` and the poison event are
+taken from the line assembly registers in the write cycle.
+
 Read splitter
 -------------
 
@@ -641,9 +649,11 @@ RAMs
 Both buffers are 1R1W because each takes one row and gives one row per cycle.
 A row is ``DATA_WIDTH`` data bits plus ``DATA_WIDTH/8`` check bits. There is
 one row per tracker at 512 bits and two at 256 bits, addressed as tag times
-rows per line plus row. Masks, poison and all tracker state are flops. The
-wrapper tiles fakeregfile macros, each 64 bits wide, side by side across the
-row and stacked in depth.
+rows per line plus row. The write buffer keeps the byte mask, poison and
+stream of each line (77 bits) in a RAM of its own with one row per tag. All
+tracker state is in flops. The wrapper tiles fakeregfile macros, each 64 bits
+wide, side by side across the row and stacked in depth. Arrays of 4,096 bits
+or less stay in flops inside the wrapper.
 
 .. list-table::
    :header-rows: 1
@@ -665,6 +675,14 @@ row and stacked in depth.
      - 128 trackers
      - 128 x 576
      - nine fakeregfile_128x64
+   * - Write buffer masks
+     - 64 trackers
+     - 64 x 77
+     - two fakeregfile_64x64, 51 bits unused
+   * - Write buffer masks
+     - 128 trackers
+     - 128 x 77
+     - two fakeregfile_128x64, 51 bits unused
    * - Read buffer
      - default
      - 96 x 576

@@ -441,8 +441,7 @@ module mkc_rt_burst_table
   assign bt_tt_relaxed        = relaxed_q;
 
   // STREAM BUSY
-  // Each stream counts its live bursts, so no entry is compared against every stream. The
-  // retiring entry still holds its stream in that cycle, even if it is allocated again.
+  // Each stream counts its live bursts, so no entry is compared against every stream.
   localparam int unsigned LIVE_COUNT_W = $clog2(NRD + 1);
 
   logic [LIVE_COUNT_W-1:0] stream_live_q [NUM_STREAMS];
