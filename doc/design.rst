@@ -127,12 +127,12 @@ double-bit nor a single-bit error. A corrected single-bit error is reported on
 ``EVT_DEV_POISON``.
 
 The byte mask, poison and stream of each line are kept in a second RAM of one
-row per tag, written in the same cycle as the line's last data row. Every read
-request addresses both RAMs, so the mask and poison come out beside the data
-in the RAM output stage and a line can be read from the cycle after its write.
-At 256 bits the row half of the mask and poison is picked after the RAM. No
-other logic reads the stored copies, because ``full`` and the poison event are
-taken from the line assembly registers in the write cycle.
+row per tag, written in the cycle the line closes, with its last data row.
+Every read request addresses both RAMs, so the mask and poison come out beside
+the data in the RAM output stage and a line can be read from the cycle after
+its write. At 256 bits the row half of the mask and poison is picked after the
+RAM. No other logic reads the stored copies, because ``full`` and the poison
+event are taken from the line assembly registers in the write cycle.
 
 Read splitter
 -------------
