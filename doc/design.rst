@@ -843,14 +843,16 @@ addresses to 5,376, and both stay in flops for the reasons above.
 
 Two changes were made after the run above and are not in its figures. The
 mask, poison and stream of each write tag (4,928 bits) are now behind
-``mkc_ram_1r1w`` in two fakeregfile_64x64, since they are written once per line
-and read through one port per cycle. The read burst table now adds untagged
-beats with one adder shared by all entries, because only the arriving burst
-changes in a cycle, and counts the live bursts of each stream instead of
+``mkc_ram_1r1w`` in two fakeregfile_64x64, since they are written once per
+line and read through one port per cycle. The read burst table now adds
+untagged beats with one adder shared by all entries, because only the arriving
+burst changes in a cycle, and counts the live bursts of each stream instead of
 comparing every entry with every stream. A Yosys run of each module alone,
 flattened and mapped to the ASAP7 cells with abc, gives 30,168 cells before
 and 7,972 after for the write buffer (macros counted as cells), and 47,281
-before and 43,886 after for the read burst table.
+before and 43,886 after for the read burst table. These counts come from a
+different mapping than the tables above, so only the difference between them
+carries over.
 
 Timing at 3.0 ns
 ================
