@@ -851,8 +851,8 @@ comparing every entry with every stream. A Yosys run of each module alone,
 flattened and mapped to the ASAP7 cells with abc, gives 30,168 cells before
 and 7,972 after for the write buffer (macros counted as cells), and 47,281
 before and 43,886 after for the read burst table. These counts come from a
-different mapping than the tables above, so only the difference between them
-carries over.
+different mapping than the tables above, so only the difference between before
+and after is a guide to the next run.
 
 Timing at 3.0 ns
 ================
