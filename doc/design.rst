@@ -126,6 +126,14 @@ double-bit nor a single-bit error. A corrected single-bit error is reported on
 ``fe_cu_err`` as ``EVT_WBUF_SEC``, and a line written with poison as
 ``EVT_DEV_POISON``.
 
+The byte mask, poison and stream of each line are kept in a second RAM of one
+row per tag, written in the cycle the line closes, with its last data row.
+Every read request addresses both RAMs, so the mask and poison come out beside
+the data in the RAM output stage and a line can be read from the cycle after
+its write. At 256 bits the row half of the mask and poison is picked after the
+RAM. No other logic reads the stored copies, because ``full`` and the poison
+event are taken from the line assembly registers in the write cycle.
+
 Read splitter
 -------------
 
@@ -641,9 +649,11 @@ RAMs
 Both buffers are 1R1W because each takes one row and gives one row per cycle.
 A row is ``DATA_WIDTH`` data bits plus ``DATA_WIDTH/8`` check bits. There is
 one row per tracker at 512 bits and two at 256 bits, addressed as tag times
-rows per line plus row. Masks, poison and all tracker state are flops. The
-wrapper tiles fakeregfile macros, each 64 bits wide, side by side across the
-row and stacked in depth.
+rows per line plus row. The write buffer keeps the byte mask, poison and
+stream of each line (77 bits) in a RAM of its own with one row per tag. All
+tracker state is in flops. The wrapper tiles fakeregfile macros, each 64 bits
+wide, side by side across the row and stacked in depth. Arrays of 4,096 bits
+or less stay in flops inside the wrapper.
 
 .. list-table::
    :header-rows: 1
@@ -665,6 +675,14 @@ row and stacked in depth.
      - 128 trackers
      - 128 x 576
      - nine fakeregfile_128x64
+   * - Write buffer masks
+     - 64 trackers
+     - 64 x 77
+     - two fakeregfile_64x64, 51 bits unused
+   * - Write buffer masks
+     - 128 trackers
+     - 128 x 77
+     - two fakeregfile_128x64, 51 bits unused
    * - Read buffer
      - default
      - 96 x 576
@@ -816,16 +834,25 @@ reason they are not behind ``mkc_ram_1r1w``.
    * - Age matrix rows
      - 4,096
      - Every row is reduced in every cycle for the commit and abort picks.
-   * - Write buffer masks, with poison and stream
-     - 4,928
-     - None. It is written once per line and read through one port per
-       cycle, so it should move behind the RAM wrapper.
    * - Line addresses of the read trackers
      - 4,032
      - Every entry is compared in every cycle by the hazard CAM.
 
-At 128 trackers the age matrix grows to 16,384 bits, the write buffer masks to
-8,192 and the read line addresses to 5,376, and only the masks can move.
+At 128 trackers the age matrix grows to 16,384 bits and the read line
+addresses to 5,376, and both stay in flops for the reasons above.
+
+Two changes were made after the run above and are not in its figures. The
+mask, poison and stream of each write tag (4,928 bits) are now behind
+``mkc_ram_1r1w`` in two fakeregfile_64x64, since they are written once per
+line and read through one port per cycle. The read burst table now adds
+untagged beats with one adder shared by all entries, because only the arriving
+burst changes in a cycle, and counts the live bursts of each stream instead of
+comparing every entry with every stream. A Yosys run of each module alone,
+flattened and mapped to the ASAP7 cells with abc, gives 30,168 cells before
+and 7,972 after for the write buffer (macros counted as cells), and 47,281
+before and 43,886 after for the read burst table. These counts come from a
+different mapping than the tables above, so only the difference between before
+and after is a guide to the next run.
 
 Timing at 3.0 ns
 ================
