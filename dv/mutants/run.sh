@@ -6,6 +6,7 @@ waivers=$root/dv/mutants/waivers.tsv
 build=${BUILD:-$root/build}/mutants
 units=""
 ids=""
+relocate=0
 jobs=$(( $(nproc) / 2 ))
 (( jobs > 0 )) || jobs=1
 
@@ -16,7 +17,8 @@ while [[ $# -gt 0 ]]; do
     --jobs) jobs=$2; shift 2 ;;
     --table) table=$2; shift 2 ;;
     --waivers) waivers=$2; shift 2 ;;
-    *) echo "usage: $0 [--units LIST] [--ids LIST] [--jobs N] [--table FILE] [--waivers FILE]" >&2; exit 2 ;;
+    --relocate) relocate=1; shift ;;
+    *) echo "usage: $0 [--units LIST] [--ids LIST] [--jobs N] [--table FILE] [--waivers FILE] [--relocate]" >&2; exit 2 ;;
   esac
 done
 
@@ -36,6 +38,54 @@ selected=$(awk -F'\t' -v units=",$units," -v ids=",$ids," '
 if [[ -z $selected ]]; then
   echo "FAIL mutants: no rows selected"
   exit 1
+fi
+
+# LOCATION
+# Other edits move lines, so a row is found by its old text. The text at the row's
+# line is used as it is; otherwise the text must occur exactly once in the file.
+declare -A line_of=()
+declare -A gone_why=()
+moved=""
+while IFS=$'\t' read -r id file line old; do
+  path=$root/$file
+  if [[ ! -f $path ]]; then
+    gone_why[$id]="$file no longer exists"
+    continue
+  fi
+  if [[ "$(sed -n "${line}p" "$path")" == "$old" ]]; then
+    line_of[$id]=$line
+    continue
+  fi
+  mapfile -t found < <(grep -nxF -- "$old" "$path" | cut -d: -f1)
+  if (( ${#found[@]} == 1 )); then
+    line_of[$id]=${found[0]}
+    moved+=" $id"
+    echo "$id moved: $file line $line is now line ${found[0]}"
+  elif (( ${#found[@]} == 0 )); then
+    gone_why[$id]="$file:$line, old text not found"
+  else
+    gone_why[$id]="$file:$line, old text on lines $(echo "${found[@]}" | tr ' ' ',')"
+  fi
+done < <(awk -F'\t' -v OFS='\t' 'NR == FNR { want[$1] = 1; next }
+  FNR > 1 && ($1 in want) { print $1, $2, $3, $6 }' <(echo "$selected") "$table")
+for id in "${!gone_why[@]}"; do
+  echo "$id line gone: ${gone_why[$id]}"
+done
+
+# RELOCATE
+# Rewrites the line column of moved rows and nothing else, then stops.
+if (( relocate )); then
+  if [[ -n $moved ]]; then
+    updated=$(mktemp)
+    awk -F'\t' -v OFS='\t' 'NR == FNR { line[$1] = $2; next }
+      FNR > 1 && ($1 in line) { $3 = line[$1] } { print }' \
+      <(for id in $moved; do printf '%s\t%s\n' "$id" "${line_of[$id]}"; done) "$table" > "$updated"
+    cat "$updated" > "$table"
+    rm -f "$updated"
+  fi
+  echo "relocate: $(echo $moved | wc -w) rows moved, ${#gone_why[@]} line gone"
+  (( ${#gone_why[@]} == 0 ))
+  exit
 fi
 
 # WAIVERS
@@ -58,10 +108,12 @@ fi
 
 # BASELINE
 # Every named run must pass on the unmodified tree, or a kill would mean nothing.
+located=$(for id in $selected; do [[ -n ${line_of[$id]:-} ]] && echo "$id"; done)
 runs=$(awk -F'\t' 'NR == FNR { want[$1] = 1; next } FNR > 1 && ($1 in want) { print $9 }' \
-  <(echo "$selected") "$table" | tr ',' '\n' | sort -u)
+  <(echo "$located") "$table" | tr ',' '\n' | sed '/^$/d' | sort -u)
 regex="^($(echo "$runs" | paste -sd '|'))\$"
-BUILD=$build/base TESTS=$regex "$root/dv/run_tests.sh" > "$build/base.log" 2>&1
+: > "$build/base.log"
+[[ -z $runs ]] || BUILD=$build/base TESTS=$regex "$root/dv/run_tests.sh" > "$build/base.log" 2>&1
 declare -A base_pass=()
 while read -r verdict run _; do
   [[ $verdict == PASS ]] && base_pass[$run]=1
@@ -75,10 +127,10 @@ done
 # Applies one row to a fresh copy of rtl/, dv/ and the Makefile, runs its named
 # runs there and writes "id status detail" to the copy's verdict file.
 run_mutant() {
-  local id=$1 root=$2 table=$3 build=$4 base_failed=$5
+  local id=$1 line=$2 root=$3 table=$4 build=$5 base_failed=$6
   local dir=$build/$id
-  local file line class operator old new unit tests status
-  IFS=$'\t' read -r _ file line class operator old new unit tests status \
+  local file class operator old new unit tests status
+  IFS=$'\t' read -r _ file _ class operator old new unit tests status \
     < <(awk -F'\t' -v id="$id" 'FNR > 1 && $1 == id' "$table")
 
   rm -rf "$dir"
@@ -87,7 +139,7 @@ run_mutant() {
   verdict() { printf '%s\t%s\t%s\n' "$id" "$1" "$2" > "$dir/verdict"; }
 
   if [[ "$(sed -n "${line}p" "$dir/$file" 2> /dev/null)" != "$old" ]]; then
-    verdict "line gone" "$file:$line"
+    verdict error "$file:$line changed while the copy was made"
     return
   fi
 
@@ -151,7 +203,14 @@ run_mutant() {
 }
 export -f run_mutant
 
-echo "$selected" | xargs -P "$jobs" -I {} bash -c 'run_mutant "$@"' _ {} "$root" "$table" "$build" "$base_failed"
+for id in "${!gone_why[@]}"; do
+  mkdir -p "$build/$id"
+  printf '%s\t%s\t%s\n' "$id" "line gone" "${gone_why[$id]}" > "$build/$id/verdict"
+done
+for id in $located; do
+  printf '%s\0%s\0' "$id" "${line_of[$id]}"
+done | xargs -0 -n 2 -P "$jobs" bash -c 'run_mutant "$5" "$6" "$1" "$2" "$3" "$4"' _ \
+  "$root" "$table" "$build" "$base_failed"
 
 # RESULTS
 killed=0; survived=0; nobuild=0; gone=0; errors=0; unwaived=0
@@ -177,6 +236,7 @@ for id in $selected; do
     *) errors=$((errors + 1)) ;;
   esac
   [[ $status == error ]] || status_of[$id]=$status
+  [[ " $moved " == *" $id "* ]] && detail+=" (moved to line ${line_of[$id]})"
   printf '%s %-9s %s\n' "$id" "$status" "$detail"
 done
 
@@ -201,4 +261,10 @@ fi
 if (( unwaived > 0 )); then
   echo "FAIL mutants: $unwaived survivors without a waiver"
 fi
-(( errors == 0 && unwaived == 0 )) && [[ -z $base_failed ]]
+if (( gone > 0 )); then
+  echo "FAIL mutants: $gone rows whose line is gone, to be removed from the table"
+fi
+if (( nobuild > 0 )); then
+  echo "FAIL mutants: $nobuild rows that do not build, to be removed from the table"
+fi
+(( errors == 0 && unwaived == 0 && gone == 0 && nobuild == 0 )) && [[ -z $base_failed ]]
