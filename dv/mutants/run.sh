@@ -107,13 +107,15 @@ if (( ${#waived[@]} > 2 )); then
 fi
 
 # BASELINE
-# Every named run must pass on the unmodified tree, or a kill would mean nothing.
+# Every named run must pass on the unmodified tree, or a kill would mean nothing. It
+# uses as many jobs as the copies below, two per copy.
 located=$(for id in $selected; do [[ -n ${line_of[$id]:-} ]] && echo "$id"; done)
 runs=$(awk -F'\t' 'NR == FNR { want[$1] = 1; next } FNR > 1 && ($1 in want) { print $9 }' \
   <(echo "$located") "$table" | tr ',' '\n' | sed '/^$/d' | sort -u)
 regex="^($(echo "$runs" | paste -sd '|'))\$"
 : > "$build/base.log"
-[[ -z $runs ]] || BUILD=$build/base TESTS=$regex "$root/dv/run_tests.sh" > "$build/base.log" 2>&1
+[[ -z $runs ]] || JOBS=$((jobs * 2)) BUILD=$build/base TESTS=$regex "$root/dv/run_tests.sh" \
+  > "$build/base.log" 2>&1
 declare -A base_pass=()
 while read -r verdict run _; do
   [[ $verdict == PASS ]] && base_pass[$run]=1
