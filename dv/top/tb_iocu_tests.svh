@@ -80,6 +80,9 @@ task automatic run_test();
     "same_line":         test_same_line();
     "late_b":            test_late_b();
     "early_b":           test_early_b();
+    "log_balance":       test_log_balance(0);
+    "log_events":        test_log_balance(1);
+    "stream_idle":       test_stream_idle();
     default: mkc_tb_error($sformatf("unknown test %s", cfg.test));
   endcase
 endtask
@@ -463,3 +466,5 @@ task automatic test_alloc_retire_race();
   end
   wait_quiet();
 endtask
+
+`include "tb_iocu_tests_mutants.svh"
