@@ -111,7 +111,7 @@ fi
 # uses as many jobs as the copies below, two per copy.
 located=$(for id in $selected; do [[ -n ${line_of[$id]:-} ]] && echo "$id"; done)
 runs=$(awk -F'\t' 'NR == FNR { want[$1] = 1; next } FNR > 1 && ($1 in want) { print $9 }' \
-  <(echo "$located") "$table" | tr ',' '\n' | sed '/^$/d' | grep -vx eqy | sort -u)
+  <(echo "$located") "$table" | tr ',' '\n' | sed '/^$/d' | sort -u)
 regex="^($(echo "$runs" | paste -sd '|'))\$"
 : > "$build/base.log"
 [[ -z $runs ]] || JOBS=$((jobs * 2)) BUILD=$build/base TESTS=$regex "$root/dv/run_tests.sh" \
@@ -161,28 +161,6 @@ run_mutant() {
   mv "$dir/mutated.sv" "$dir/$file"
   if [[ "$(sed -n "${line}p" "$dir/$file")" != "$new" ]]; then
     verdict error "could not apply $file:$line"
-    return
-  fi
-
-  # EQUIVALENCE
-  # A row whose tests column reads eqy is proved equivalent by dv/mutants/<id>.eqy,
-  # with @GOLD@ and @GATE@ standing for the unmodified tree and the mutated copy.
-  if [[ $tests == eqy ]]; then
-    local setup=$root/dv/mutants/$id.eqy
-    if [[ ! -f $setup ]]; then
-      verdict error "no equivalence setup $setup"
-      return
-    fi
-    sed -e "s|@GOLD@|$root|g" -e "s|@GATE@|$dir|g" "$setup" > "$dir/$id.eqy"
-    (cd "$dir" && timeout 3600 eqy -f "$id.eqy" -j 2) > "$dir/eqy.log" 2>&1
-    local rc=$?
-    if (( rc == 0 )) && grep -q 'Successfully proved designs equivalent' "$dir/eqy.log"; then
-      verdict equivalent "by $id.eqy"
-    elif grep -qE 'partitions not equivalent|Failed to prove equivalence' "$dir/eqy.log"; then
-      verdict survived "$id.eqy does not prove it"
-    else
-      verdict error "$id.eqy undecided (rc $rc, see $dir/eqy.log)"
-    fi
     return
   fi
 
@@ -237,7 +215,7 @@ done | xargs -0 -n 2 -P "$jobs" bash -c 'run_mutant "$5" "$6" "$1" "$2" "$3" "$4
   "$root" "$table" "$build" "$base_failed"
 
 # RESULTS
-killed=0; equivalent=0; survived=0; nobuild=0; gone=0; errors=0; unwaived=0
+killed=0; survived=0; nobuild=0; gone=0; errors=0; unwaived=0
 declare -A status_of=()
 for id in $selected; do
   if [[ ! -f $build/$id/verdict ]]; then
@@ -248,7 +226,6 @@ for id in $selected; do
   IFS=$'\t' read -r _ status detail < "$build/$id/verdict"
   case $status in
     killed) killed=$((killed + 1)) ;;
-    equivalent) equivalent=$((equivalent + 1)) ;;
     survived)
       survived=$((survived + 1))
       if [[ -n ${waived[$id]:-} ]]; then
@@ -276,7 +253,7 @@ awk -F'\t' -v OFS='\t' 'NR == FNR { status[$1] = $2; next }
   > "$build/table.tsv"
 echo "statuses written to $build/table.tsv"
 
-echo "mutants: $killed killed, $equivalent equivalent, $survived survived, $nobuild no-build, $gone line gone"
+echo "mutants: $killed killed, $survived survived, $nobuild no-build, $gone line gone"
 if [[ -n $base_failed ]]; then
   echo "FAIL mutants: baseline runs do not pass:$base_failed (see $build/base.log)"
 fi
