@@ -106,6 +106,9 @@ Failing tests:
 - `top_rand_drop_mixed`: with 1% of home responses dropped, writes younger than a timed-out
   write of the stream get their completions but are never acknowledged, and their lines stay
   blocked at the home until the cycle watchdog fires.
+- `top_log_events_mixed`: device poison and buffer single-bit events (types 10 to 12) are
+  counted but never written to the error log, which the specification requires, so the
+  counters add up to more than the records popped plus those lost.
 
 Missed targets (each is the requirements' figure, measured by `make test`):
 
