@@ -72,6 +72,9 @@ make lint test elab
 | `make synth` | the default design through Yosys with the ASAP7 libraries, timed at 333 MHz (outside CI) |
 
 `TESTS=<regex> make test` runs a subset. Build products go to `build/`.
+`make mutants MUTANT_ARGS='--units frontend --jobs 2'` runs one unit's mutant rows. A row is found
+by its old text, so edits that move lines do not break it, and `dv/mutants/run.sh --relocate`
+rewrites the line numbers of moved rows in the table.
 
 ## Results
 
