@@ -91,6 +91,7 @@ Figures from the runs named in the last column. Each figure names the make targe
 | default design at 333 MHz, ASAP7, before placement | no negative slack | worst setup slack -0.134 ns at the slow corner (780 endpoints, all in the ordering engine), worst hold slack -0.002 ns at the fast corner (flops into the register-file macros, before clock tree and hold repair), 430,827 cells, 63,704 um2, 49 minutes | `make synth` |
 | message model (2 streams, 2 slices, 3 write tags, 1 read tag) | no error, no deadlock | 3,328,046 states, no error | `make model` |
 | commit pipeline cycle model (1 stream, 3 tags, 1 fence entry) | no error, no deadlock | 399,254 states, no error | `make model` |
+| one-line RTL faults of the mutant table killed by the run each row names | 30, at most 2 waived | 28 killed, 2 waived | `make mutants` |
 | ordering engine: age rows, abort vector, commit pick, fence bits, line CAM | proved | all pass by k-induction at depth 1 (4 write and 4 read trackers, 2 streams) | `make formal` |
 
 The first synthesis run gave -0.293 ns on a chain through five units; registering the timeout compare in the containment unit cut it, and the second run above is the best figure so far.
@@ -135,9 +136,13 @@ Not yet built or not yet run:
   checker (16 cycles) but not measured and printed by a test.
 - A directed test for the protocol model's tag-reuse counterexample (*Protocol models*): the
   home obligation is in the specification, and the home model does not yet hold requests on it.
-- The mutant table (`dv/mutants/table.tsv`, 30 deliberate test bugs, 15 in control logic) is
-  drawn but has not been run, and no unit's share is in CI yet. `make formal` runs
-  outside CI and covers only the ordering engine. `make coverage` and `make pnr` do not exist yet.
+- The mutant table (`dv/mutants/table.tsv`, 30 deliberate test bugs, 15 in control logic) has
+  been run. 28 rows are killed by the run each row names, and two survivors are equivalent at
+  the ports and waived with their reasons in `dv/mutants/waivers.tsv` (m013 in the read fence,
+  m024 in the write tracker). Neither has an equivalence proof, because an eqy setup at the
+  default sizes split into about 2,000 partitions and did not finish. No unit's share is in CI
+  yet. `make formal` runs outside CI and covers only the ordering engine. `make coverage` and
+  `make pnr` do not exist yet.
 - An error completion of a write that was already aborted counts as a new failure, so after a
   re-enable it can contain the stream again and abort writes accepted since.
 - A log record that waits in its holding register reads its line address when it enters the
