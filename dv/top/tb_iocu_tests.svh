@@ -105,6 +105,9 @@ task automatic run_test();
     "relaxed_fence":        test_relaxed_fence();
     "wbuf_ded":             test_wbuf_ded();
     "unsplit_at_failure":   test_unsplit_at_failure();
+    "log_balance":       test_log_balance(0);
+    "log_events":        test_log_balance(1);
+    "stream_idle":       test_stream_idle();
     default: mkc_tb_error($sformatf("unknown test %s", cfg.test));
   endcase
 endtask
@@ -494,3 +497,4 @@ task automatic test_alloc_retire_race();
 endtask
 
 `include "tb_iocu_tests_errors.svh"
+`include "tb_iocu_tests_mutants.svh"
