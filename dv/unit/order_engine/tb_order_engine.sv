@@ -307,12 +307,23 @@ module tb_order_engine
     return -1;
   endfunction
 
+  int fail_cycles[int][$];    // failure cycles per stream, for directed checks
+
+  function automatic bit failed_between(int stream, int first, int last);
+    if (!fail_cycles.exists(stream)) return 0;
+    foreach (fail_cycles[stream][k]) begin
+      if (fail_cycles[stream][k] >= first && fail_cycles[stream][k] <= last) return 1;
+    end
+    return 0;
+  endfunction
+
   function automatic void new_failure(int tag);
     oe_failure f;
     f            = new();
     f.stream     = w_obj[tag].stream;
     f.write      = w_obj[tag];
     f.fail_cycle = cycle;
+    fail_cycles[f.stream].push_back(cycle);
     w_obj[tag].failed = 1;
     fail_q.push_back(f);
     fail_now.push_back(f);
@@ -1559,7 +1570,10 @@ module tb_order_engine
       step(urange(200, 1000));
       gen_enable = 0;
       wait_idle("reset in traffic", 50000);
-      if (w.ops.size() == 0 || !w.ops[0].committed || !r.released || r.release_err) begin
+      // A failure of any write of stream 0 while the read still waits marks it, so only
+      // then may it leave with err.
+      if (w.ops.size() == 0 || !w.ops[0].committed || !r.released
+          || (r.release_err && !failed_between(0, r.accept_cycle, r.release_cycle))) begin
         fail("requests after reset did not complete cleanly");
       end
     end
