@@ -93,10 +93,12 @@ last column names the test or run that covers each row.
        fence bit, and a relaxed younger write is picked for commit in the
        next cycle, both before the abort marks them. The read returns OKAY
        over a failed write and the relaxed write commits after the failure.
-     - A per-stream failure-pending bit, set in the cycle the failure is seen,
-       stops commit picks and fence releases of the stream until the marks
-       are in place. Error completions never clear fence bits.
-     - the ``order_engine_*`` directed case, the cycle model in *Protocol models* and ``top_relaxed_fence_*``
+     - One failure-pending bit per failed write holds the stream's commit
+       picks and fence releases until the marks are in place. The hold is a
+       flop set in the cycle after the failure is decoded, and the failing
+       write shows no abort acknowledge earlier, so a strict younger write
+       cannot be picked in between. Error completions never clear fence bits.
+     - the ``order_engine_*`` directed cases (``test_failure_gap``), the proofs ``formal_mkc_oe_age`` and ``formal_mkc_cu_hold`` of ``make formal``, the cycle model in *Protocol models* and ``top_relaxed_fence_*``
    * - R10
      - medium
      - The bridge is reset while the home blocks lines for it and holds
@@ -125,3 +127,74 @@ last column names the test or run that covers each row.
        10 cycles, and the home model's refusal and grant latencies fixed in
        *Mackerel-IOCU verification*.
      - ``top_wr_throughput_default``, ``top_rd_throughput_default`` and ``top_mixed_throughput_default`` print the tracker lifetime they measure
+
+Second review
+=============
+
+A later reading of the plan against the requirements, with nothing run, gave
+the cases below. We wrote a directed test for each and ran it on the design as
+it stood. Two cases were already handled by the design and three needed a
+change, in the specification, the home obligations or the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 35 32 20
+
+   * - Row
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - R13
+     - high
+     - Strict read A (stream 0, ID 5) waits on its fence behind a slow write.
+       Relaxed reads B (64 lines) and C (32 lines) of ID 5 skip the fence and
+       take all 96 read tags. Their data cannot leave before A's, and A, never
+       sent, waits for a tag with no deadline, so every read hangs.
+     - None needed. A read burst is released to the splitter only after the
+       older burst of its ID, and a relaxed burst whose ID predecessor is on
+       the fence path follows it through the strict FIFO with an empty fence.
+     - ``fence_id_long_relaxed`` in ``order_engine_*`` and ``top_fence_read_tags_default``
+   * - R14
+     - high
+     - W2 of stream 0 fails, and a cycle later the older W0 fails too. If the
+       hold clears once W2's abort marks are in place, W0's broadcast comes a
+       cycle or more later and relaxed W1 (younger than W0, older than W2)
+       commits in between.
+     - None needed. The hold of a stream is the OR of one pending bit per
+       failed write, so it stays until every failure seen in the stream has
+       had its marks applied.
+     - ``test_second_failure`` in ``order_engine_*``, ``formal_mkc_cu_hold`` of ``make formal`` and ``top_second_failure_*``
+   * - R15
+     - high
+     - W0 (data, slice 0) and W1 (flag, slice 1) of one stream are
+       acknowledged with commit. Slice 1 applies its acknowledge and the flag
+       is visible, while W0's acknowledge still waits at slice 0 when the link
+       resets. Slice 0 abandons W0 and restores the old data, and the CPUs
+       read the new flag over old data.
+     - A home obligation in *Mackerel-IOCU interface*: on a link reset the
+       home first applies every acknowledge the bridge sent before the reset,
+       then abandons and restores the rest.
+     - ``top_reset_ack_transit_*``
+   * - R16
+     - high
+     - Write W0 to line X is sent and its completion is lost. Read R of a
+       healthy stream waits on W0 in the hazard chain. W0 times out but never
+       leaves, and R is armed only when first sent, so R never gets a response
+       and its ID is stuck behind it. A lost read blocks a later write the same
+       way.
+     - A tracker is armed when its line op is ready (write data in, or read
+       split), even while a hazard holds it. One that times out unsent is
+       answered (a read SLVERR, a write fails) and never sent, and it keeps its
+       place in its line's chain.
+     - ``top_timeout_behind_write_mixed``, ``top_timeout_behind_read_mixed`` and ``top_rand_drop_mixed``
+   * - R17
+     - high
+     - Unissued write D of stream 0 is dropped by an abort and keeps its tag
+       while it waits in its hazard chain behind a read that never finishes.
+       The stream is re-enabled at once and a strict read snapshots D into its
+       fence, which clears only on an OK completion or on D's retire, so the
+       read never goes out. A failed write whose completion is lost holds new
+       strict writes of the stream the same way through its age column.
+     - R17_FIX
+     - ``fence_drop_after_reenable`` in ``order_engine_*``, R17_TESTS and ``top_reenable_fence_mixed``
