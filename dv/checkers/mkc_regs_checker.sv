@@ -63,15 +63,28 @@ module mkc_regs_checker
   assert_not_ready_in_reset: assert property (not_ready_in_reset);
 
   // COMMANDS
+  // Stream commands follow the write by one cycle, a pop or a clear comes with it.
+  logic stream_command;
+  logic access_command;
+
+  assign stream_command = (rg_cu_cmd.drain != '0) || (rg_cu_cmd.reenable != '0);
+  assign access_command = rg_cu_cmd.log_pop || (rg_cu_cmd.int_clear != '0);
+
   property command_after_write;
     @(posedge clk) disable iff (!rst_n)
-      (rg_cu_cmd != '0) |-> $past(write_done);
+      stream_command |-> $past(write_done);
   endproperty
   assert_command_after_write: assert property (command_after_write);
 
+  property command_in_write;
+    @(posedge clk) disable iff (!rst_n)
+      access_command |-> write_done;
+  endproperty
+  assert_command_in_write: assert property (command_in_write);
+
   property command_is_pulse;
     @(posedge clk) disable iff (!rst_n)
-      (rg_cu_cmd != '0) |=> (rg_cu_cmd == '0);
+      stream_command |=> !stream_command;
   endproperty
   assert_command_is_pulse: assert property (command_is_pulse);
 

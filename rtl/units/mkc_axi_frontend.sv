@@ -202,9 +202,7 @@ module mkc_axi_frontend
   logic        aw_marked;
   logic        ar_marked;
   mkc_stream_t aw_held_stream [2];
-  /* verilator lint_off UNUSEDSIGNAL */  // AR streams are taken from the skid buffer output
   mkc_stream_t ar_held_stream [2];
-  /* verilator lint_on UNUSEDSIGNAL */
 
   mkc_fe_input_marks u_aw_marks (
     .clk          (clk),
@@ -684,11 +682,21 @@ module mkc_axi_frontend
   end
 
   // STREAM BUSY
-  // W line ops are counted from issue until their fe_wt_wline.
+  // Requests count from their handshake, while still held in the skid buffers, and W line
+  // ops from issue until their fe_wt_wline.
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
     logic [WQ_COUNT_W-1:0] wop_count_q;
     logic                  wop_add;
     logic                  wop_sub;
+    logic                  held;
+
+    always_comb begin
+      held = 1'b0;
+      for (int unsigned k = 0; k < SKID_ENTRIES; k++) begin
+        held |= (skid_count_t'(k) < aw_held_q) && (aw_held_stream[k] == STREAM_W'(s));
+        held |= (skid_count_t'(k) < ar_held_q) && (ar_held_stream[k] == STREAM_W'(s));
+      end
+    end
 
     assign wop_add = wr_issue & (wsplit_op.stream == STREAM_W'(s));
     assign wop_sub = fe_wt_wline.valid & (line_stream == STREAM_W'(s));
@@ -701,7 +709,8 @@ module mkc_axi_frontend
       end
     end
 
-    assign fe_cu_stream_busy[s] = wr_stream_live[s] | rd_stream_live[s] | (wop_count_q != '0);
+    assign fe_cu_stream_busy[s] = held | wr_stream_live[s] | rd_stream_live[s]
+                                | (wop_count_q != '0);
   end
 
 endmodule

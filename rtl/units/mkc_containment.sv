@@ -298,7 +298,7 @@ module mkc_containment
     end
   end
 
-  function automatic logic is_logged(mkc_err_type_e kind);
+  function automatic logic is_error(mkc_err_type_e kind);
     return (kind != EVT_WBUF_SEC) && (kind != EVT_RBUF_SEC) && (kind != EVT_DEV_POISON);
   endfunction
 
@@ -337,7 +337,7 @@ module mkc_containment
     always_comb begin
       stream_events = '0;
       for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
-        stream_events += EVENT_SUM_W'(event_q[p].valid && is_logged(event_q[p].kind)
+        stream_events += EVENT_SUM_W'(event_q[p].valid && is_error(event_q[p].kind)
                                       && event_q[p].kind != ERR_STREAM_RANGE
                                       && event_q[p].stream == mkc_stream_t'(s));
       end
@@ -439,9 +439,8 @@ module mkc_containment
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
-      hold_lost[p] = event_q[p].valid & is_logged(event_q[p].kind) & hold_q[p].valid
-                     & ~(hold_take[p] & log_push_ready);
-      hold_load[p] = event_q[p].valid & is_logged(event_q[p].kind) & ~hold_lost[p];
+      hold_lost[p] = event_q[p].valid & hold_q[p].valid & ~(hold_take[p] & log_push_ready);
+      hold_load[p] = event_q[p].valid & ~hold_lost[p];
     end
   end
 

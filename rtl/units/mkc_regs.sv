@@ -70,6 +70,8 @@ module mkc_regs
   logic [TIMEOUT_W-1:0]   timeout_q [NUM_STREAMS];
   mkc_reg_cmd_t           cmd_d;
   mkc_reg_cmd_t           cmd_q;
+  logic                   log_pop;
+  logic [15:0]            int_clear;
   logic [2:0]             unused_pprot;
   logic [17:0]            unused_write_high;
 
@@ -253,11 +255,14 @@ module mkc_regs
   end
 
   // COMMANDS
+  // A pop or an interrupt clear acts at the end of its own access cycle, so it leaves
+  // unregistered. Stream commands have three cycles and go through cmd_q.
+  assign log_pop   = write_en & (apb_paddr == REG_LOG_POP);
+  assign int_clear = (write_en && (apb_paddr == REG_INT_CLEAR)) ? write_value : '0;
+
   always_comb begin
     cmd_d = '0;
     if (write_en) begin
-      cmd_d.log_pop   = (apb_paddr == REG_LOG_POP);
-      cmd_d.int_clear = (apb_paddr == REG_INT_CLEAR) ? write_value : '0;
       for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
         if (stream_hit && (stream_index == STREAM_W'(s)) && (stream_offset == SREG_CMD)) begin
           cmd_d.drain[s]    = write_value[0];
@@ -279,6 +284,11 @@ module mkc_regs
   assign rg_wt_b_late   = b_late_q;
   assign rg_cu_timeout  = timeout_q;
   assign rg_cu_int_mask = int_mask_q;
-  assign rg_cu_cmd      = cmd_q;
+
+  always_comb begin
+    rg_cu_cmd           = cmd_q;
+    rg_cu_cmd.log_pop   = log_pop;
+    rg_cu_cmd.int_clear = int_clear;
+  end
 
 endmodule

@@ -57,6 +57,7 @@ module mkc_wt_burst_table
     logic        split_done;
     logic        wlast_seen;
     logic        b_sent;
+    logic        b_done;      // B taken at the port
     logic        tail;        // youngest burst of its ID still owing B
     logic        waiting;     // older burst of the same ID still owes B
     line_count_t lines;       // tagged lines not yet retired
@@ -82,6 +83,8 @@ module mkc_wt_burst_table
   mkc_idx_t              pred_idx;
   logic                  late_sampled;
   logic                  b_in_ready;
+  logic                  b_taken;
+  mkc_idx_t              b_taken_burst;
   mkc_axi_id_t           b_id;
   logic                  b_error;
   logic [1:0]            b_resp;
@@ -134,6 +137,7 @@ module mkc_wt_burst_table
     logic        ack_hit;
     logic        drop_hit;
     logic        answer_hit;
+    logic        taken_hit;
     logic        drop_owed;
     logic        release_hit;
     logic        free_hit;
@@ -147,9 +151,10 @@ module mkc_wt_burst_table
     assign ack_hit     = ack_valid & (ack_burst == INDEX);
     assign drop_hit    = drop_valid & (drop_burst == INDEX);
     assign answer_hit  = answer_valid & (answer_burst == INDEX);
+    assign taken_hit   = b_taken & (b_taken_burst == INDEX);
     assign drop_owed   = drop_hit & ~drop_answered;
     assign release_hit = ctrl_q[b].waiting & push & (pred_q[b] == push_idx);
-    assign free_hit    = ctrl_q[b].busy & ctrl_q[b].b_sent & (ctrl_q[b].lines == '0);
+    assign free_hit    = ctrl_q[b].busy & ctrl_q[b].b_done & (ctrl_q[b].lines == '0);
     assign op_tagged   = op_hit & op_has_tag;
     assign lines_plus  = base.lines + line_count_t'(op_tagged);
     assign owed_plus   = base.owed + line_count_t'(op_tagged);
@@ -163,6 +168,7 @@ module mkc_wt_burst_table
         base.split_done = 1'b0;
         base.wlast_seen = 1'b0;
         base.b_sent     = 1'b0;
+        base.b_done     = 1'b0;
         base.tail       = 1'b1;
         base.waiting    = pred_found;
         base.lines      = '0;
@@ -178,6 +184,7 @@ module mkc_wt_burst_table
       ctrl_d[b].split_done = base.split_done | (op_hit & op_last);
       ctrl_d[b].wlast_seen = base.wlast_seen | wlast_hit;
       ctrl_d[b].b_sent     = base.b_sent | push_vec[b];
+      ctrl_d[b].b_done     = base.b_done | taken_hit;
       ctrl_d[b].tail       = base.tail & ~(alloc_valid & id_match[b]);
       ctrl_d[b].waiting    = base.waiting & ~release_hit;
       ctrl_d[b].lines      = lines_plus - line_count_t'(ack_hit) - line_count_t'(drop_hit);
@@ -238,18 +245,22 @@ module mkc_wt_burst_table
   assign b_resp = b_error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
 
   // B OUTPUT
+  // The entry stays busy until its B is taken at the port, so the stream is not idle while
+  // the B waits in the skid buffer.
   mkc_skid_buffer #(
-    .WIDTH (ID_W + 2)
+    .WIDTH ($bits(mkc_idx_t) + ID_W + 2)
   ) u_b_output (
     .clk       (clk),
     .rst_n     (rst_n),
     .in_valid  (grant_valid),
     .in_ready  (b_in_ready),
-    .in_data   ({b_id, b_resp}),
+    .in_data   ({push_idx, b_id, b_resp}),
     .out_valid (axi_bvalid),
     .out_ready (axi_bready),
-    .out_data  ({axi_bid, axi_bresp})
+    .out_data  ({b_taken_burst, axi_bid, axi_bresp})
   );
+
+  assign b_taken = axi_bvalid & axi_bready;
 
   // STREAM BUSY
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream_busy

@@ -392,8 +392,16 @@ module tb_regs_header
     if (rg_cu_cmd != '0) fail($sformatf("%s: command longer than one cycle", what));
   endtask
 
+  // A pop or an interrupt clear is seen in the access cycle itself, a stream command one
+  // cycle later.
   task automatic write_command(input int addr, input logic [31:0] wdata, input logic [3:0] strb,
                                input mkc_reg_cmd_t expected, input string what);
+    mkc_reg_cmd_t in_access;
+    mkc_reg_cmd_t after_access;
+    in_access           = '0;
+    in_access.log_pop   = expected.log_pop;
+    in_access.int_clear = expected.int_clear;
+    after_access        = expected ^ in_access;
     @(negedge clk);
     apb_psel    = 1'b1;
     apb_penable = 1'b0;
@@ -405,10 +413,13 @@ module tb_regs_header
     apb_penable = 1'b1;
     #1;
     if (!apb_pready || apb_pslverr) fail($sformatf("%s: write not accepted", what));
-    if (rg_cu_cmd != '0) fail($sformatf("%s: command before the write completed", what));
+    if (rg_cu_cmd != in_access) begin
+      fail($sformatf("%s: command 0x%0x in the access cycle, expected 0x%0x", what, rg_cu_cmd,
+                     in_access));
+    end
     @(negedge clk);
     apb_idle();
-    expect_command(expected, what);
+    expect_command(after_access, what);
   endtask
 
   task automatic check_commands();
