@@ -19,6 +19,11 @@ module mkc_containment_checker
   input mkc_idx_event_t             rt_cu_ready,
   input logic [NUM_WR_TRACKERS-1:0] abort_pending_q,
   input logic [15:0]                rg_cu_int_mask,
+  input logic [TIMEOUT_W-1:0]       rg_cu_timeout [NUM_STREAMS],
+  input mkc_stream_t                oe_all_wr_stream [NUM_WR_TRACKERS],
+  input mkc_stream_t                oe_all_rd_stream [NUM_RD_TRACKERS],
+  input mkc_tag_event_t             fp_all_wr_req_sent,
+  input mkc_tag_event_t             fp_all_rd_req_sent,
   input logic                       irq
 );
 
@@ -126,6 +131,70 @@ module mkc_containment_checker
   endproperty
   assert property (p_read_timeout_waiting) else $error("read timeout for a tag that is not waiting");
 
+  // EARLIEST TIMEOUT
+  // No tracker times out within 256 T cycles of its last arming, with T of its stream at
+  // the arming. The ready arm takes T one cycle later, once the stream array holds it.
+  longint      cycle_count;
+  longint      wr_arm_cycle [NUM_WR_TRACKERS];
+  longint      rd_arm_cycle [NUM_RD_TRACKERS];
+  longint      wr_arm_ticks [NUM_WR_TRACKERS];
+  longint      rd_arm_ticks [NUM_RD_TRACKERS];
+  logic        wr_ready_q;
+  logic        rd_ready_q;
+  int unsigned wr_ready_tag_q;
+  int unsigned rd_ready_tag_q;
+  int unsigned tag;
+
+  function automatic longint stream_ticks(mkc_stream_t stream);
+    return longint'(rg_cu_timeout[stream[STREAM_IDX_W-1:0]]);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_count = 0;
+      wr_ready_q  = 1'b0;
+      rd_ready_q  = 1'b0;
+    end else begin
+      if (cu_wt_timeout.valid) begin
+        tag = int'(cu_wt_timeout.tag[WR_PTR_W-1:0]);
+        assert (cycle_count - wr_arm_cycle[tag] >= 256 * wr_arm_ticks[tag])
+          else $error("write tracker %0d timed out %0d cycles after its arming with T = %0d", tag,
+                      cycle_count - wr_arm_cycle[tag], wr_arm_ticks[tag]);
+      end
+      if (cu_rt_timeout.valid) begin
+        tag = int'(cu_rt_timeout.tag[RD_PTR_W-1:0]);
+        assert (cycle_count - rd_arm_cycle[tag] >= 256 * rd_arm_ticks[tag])
+          else $error("read tracker %0d timed out %0d cycles after its arming with T = %0d", tag,
+                      cycle_count - rd_arm_cycle[tag], rd_arm_ticks[tag]);
+      end
+
+      if (wr_ready_q) begin
+        wr_arm_cycle[wr_ready_tag_q] = cycle_count - 1;
+        wr_arm_ticks[wr_ready_tag_q] = stream_ticks(oe_all_wr_stream[wr_ready_tag_q]);
+      end
+      if (rd_ready_q) begin
+        rd_arm_cycle[rd_ready_tag_q] = cycle_count - 1;
+        rd_arm_ticks[rd_ready_tag_q] = stream_ticks(oe_all_rd_stream[rd_ready_tag_q]);
+      end
+      if (fp_all_wr_req_sent.valid && !fp_all_wr_req_sent.resend) begin
+        tag = int'(fp_all_wr_req_sent.tag[WR_PTR_W-1:0]);
+        wr_arm_cycle[tag] = cycle_count;
+        wr_arm_ticks[tag] = stream_ticks(oe_all_wr_stream[tag]);
+      end
+      if (fp_all_rd_req_sent.valid && !fp_all_rd_req_sent.resend) begin
+        tag = int'(fp_all_rd_req_sent.tag[RD_PTR_W-1:0]);
+        rd_arm_cycle[tag] = cycle_count;
+        rd_arm_ticks[tag] = stream_ticks(oe_all_rd_stream[tag]);
+      end
+
+      wr_ready_q     = wt_cu_ready.valid;
+      rd_ready_q     = rt_cu_ready.valid;
+      wr_ready_tag_q = int'(wt_cu_ready.tag[WR_PTR_W-1:0]);
+      rd_ready_tag_q = int'(rt_cu_ready.tag[RD_PTR_W-1:0]);
+      cycle_count    = cycle_count + 1;
+    end
+  end
+
 endmodule
 
 bind mkc_containment mkc_containment_checker #(
@@ -146,5 +215,10 @@ bind mkc_containment mkc_containment_checker #(
   .rt_cu_ready     (rt_cu_ready),
   .abort_pending_q (abort_pending_q),
   .rg_cu_int_mask  (rg_cu_int_mask),
+  .rg_cu_timeout   (rg_cu_timeout),
+  .oe_all_wr_stream (oe_all_wr_stream),
+  .oe_all_rd_stream (oe_all_rd_stream),
+  .fp_all_wr_req_sent (fp_all_wr_req_sent),
+  .fp_all_rd_req_sent (fp_all_rd_req_sent),
   .irq             (irq)
 );
