@@ -138,8 +138,8 @@ run. An op of a burst released with ``err`` or marked while splitting has no
 tag.
 
 ``fe_cu_stream_busy`` is set for a stream while the front end holds an
-accepted burst of it that is not fully split or an op whose W beats have not
-all arrived.
+accepted burst of it in a skid buffer or not yet fully split, or an op whose W
+beats have not all arrived.
 
 Ordering engine
 ===============
@@ -310,8 +310,9 @@ ready when the split is complete, WLAST is in and every tagged line has an
 outcome. A second count (owed) is used for this, because a line that timed out
 before its request has its outcome at the timeout but holds its tag, and the
 entry, until its drop retire. Per-ID order uses an ID CAM with a tail bit and a predecessor pointer,
-like the hazard CAM. B leaves through a registered output, one per cycle, and
-the entry is freed when its B has gone and its lines have retired.
+like the hazard CAM. B leaves through a skid buffer, one per cycle, and the
+entry is freed once its B has been taken at the port and its lines have
+retired, so the stream stays busy while the B waits for BREADY.
 
 Read tracker and return reorder
 ===============================
@@ -460,8 +461,10 @@ Registers
 The APB4 slave decodes the map of the interface document with zero wait
 states. Configuration leaves on ``rg_wt_b_late``, ``rg_cu_timeout`` and
 ``rg_cu_int_mask``, and commands (drain, re-enable, log pop, interrupt clear)
-as one-cycle pulses on ``rg_cu_cmd`` (``mkc_reg_cmd_t``). Status comes back
-from containment.
+as one-cycle pulses on ``rg_cu_cmd`` (``mkc_reg_cmd_t``). A log pop or an
+interrupt clear is driven in the access cycle of its write, because it must
+take effect at the end of that cycle. Drain and re-enable are registered and
+follow one cycle later. Status comes back from containment.
 
 Common pieces
 =============
