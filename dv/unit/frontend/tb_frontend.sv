@@ -894,6 +894,12 @@ module tb_frontend;
 
     // stream busy from the model, for the next cycle
     busy_expect = '0;
+    foreach (aw_sent[i]) begin
+      if (32'(aw_sent[i].stream) < NUM_STREAMS) busy_expect[aw_sent[i].stream] = 1'b1;
+    end
+    foreach (ar_sent[i]) begin
+      if (32'(ar_sent[i].stream) < NUM_STREAMS) busy_expect[ar_sent[i].stream] = 1'b1;
+    end
     foreach (wr_split[i]) begin
       if (32'(wr_split[i].stream) < NUM_STREAMS) busy_expect[wr_split[i].stream] = 1'b1;
     end
