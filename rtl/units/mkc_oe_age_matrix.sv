@@ -17,13 +17,14 @@ module mkc_oe_age_matrix
   input  logic [NUM_WR_TRACKERS-1:0] picked_q,
   input  logic [NUM_WR_TRACKERS-1:0] pick_onehot,     // picked this cycle
   input  logic [NUM_WR_TRACKERS-1:0] drop_onehot,     // dropped this cycle
+  input  logic [NUM_WR_TRACKERS-1:0] dead_q,          // failed or aborted
 
   // ABORT
   input  logic                       abort_valid,
   input  mkc_idx_t                   abort_tag,
   output logic [NUM_WR_TRACKERS-1:0] abort_vec,
 
-  output logic [NUM_WR_TRACKERS-1:0] older_pending   // an older write is not yet picked
+  output logic [NUM_WR_TRACKERS-1:0] older_pending   // an older live write is not yet picked
 );
 
   localparam int unsigned N = NUM_WR_TRACKERS;
@@ -73,9 +74,13 @@ module mkc_oe_age_matrix
     end
   end
 
+  // COMMIT WAIT
+  // A dead write never commits, so it is masked here rather than left out of the row. The
+  // row keeps it because a later failure of that write must still abort every younger write
+  // of the stream through its column.
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
-      older_pending[i] = |row_q[i];
+      older_pending[i] = |(row_q[i] & ~dead_q);
     end
   end
 

@@ -27,6 +27,7 @@ module mkc_oe_fence
   input  logic [NUM_WR_TRACKERS-1:0] wr_live_q,
   input  logic [NUM_WR_TRACKERS-1:0] wr_picked_q,
   input  logic [NUM_WR_TRACKERS-1:0] wr_retire,
+  input  logic [NUM_WR_TRACKERS-1:0] wr_dead,      // failed or aborted, this cycle's marks included
   input  logic [NUM_WR_TRACKERS-1:0] cmp_ok_vec,
 
   // CONTAINMENT
@@ -223,6 +224,7 @@ module mkc_oe_fence
     .wr_live_q        (wr_live_q),
     .wr_picked_q      (wr_picked_q),
     .wr_retire        (wr_retire),
+    .wr_dead          (wr_dead),
     .cmp_ok_vec       (cmp_ok_vec),
     .hold             (hold),
     .abort_valid      (abort_valid),

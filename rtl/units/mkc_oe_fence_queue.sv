@@ -23,6 +23,7 @@ module mkc_oe_fence_queue
   input  logic [NUM_WR_TRACKERS-1:0] wr_live_q,
   input  logic [NUM_WR_TRACKERS-1:0] wr_picked_q,
   input  logic [NUM_WR_TRACKERS-1:0] wr_retire,      // acknowledged or dropped this cycle
+  input  logic [NUM_WR_TRACKERS-1:0] wr_dead,        // failed or aborted, this cycle included
   input  logic [NUM_WR_TRACKERS-1:0] cmp_ok_vec,
 
   // CONTAINMENT
@@ -70,18 +71,20 @@ module mkc_oe_fence_queue
   assign wait_all = MAX_TRACKERS'(burst_wait);
 
   // SNAPSHOT
-  // Live writes of the stream without an OK completion and not yet picked. A write that
-  // retires in this cycle is left out, since no later event would clear its bit.
+  // Live writes of the stream without an OK completion, not yet picked and not dead. A write
+  // that retires in this cycle is left out, since no later event would clear its bit.
   always_comb begin
     for (int unsigned i = 0; i < N; i++) begin
-      snapshot[i] = wr_live_q[i] & ~wr_picked_q[i] & ~wr_retire[i] & ~cmp_ok_vec[i]
+      snapshot[i] = wr_live_q[i] & ~wr_picked_q[i] & ~wr_retire[i] & ~cmp_ok_vec[i] & ~wr_dead[i]
                   & (wr_stream_q[i] == insert_stream) & ~insert_unfenced;
     end
   end
 
-  // Error completions never raise cmp_ok_vec, so they keep their bit until the abort marks
-  // the burst.
-  assign fence_clear = cmp_ok_vec | wr_retire;
+  // A bit also clears when its write dies. Every entry fenced on that write is of the same
+  // stream and takes the abort mark in that cycle, so it is released with err and the clear
+  // only keeps the vectors tidy. Error completions never raise cmp_ok_vec, so their bits
+  // stay until the broadcast.
+  assign fence_clear = cmp_ok_vec | wr_retire | wr_dead;
 
   // FREE ENTRY
   mkc_find_first #(

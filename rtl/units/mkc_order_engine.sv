@@ -64,6 +64,10 @@ module mkc_order_engine
   logic [NW-1:0]  pick_onehot;
   logic [NW-1:0]  picked_q;
   mkc_idx_event_t ack_retire;
+  logic [NW-1:0]  broadcast_onehot;
+  logic [NW-1:0]  wr_dead_set;
+  logic [NW-1:0]  wr_dead_q;
+  logic [NW-1:0]  wr_dead;
 
   assign wr_alloc_valid    = fe_all_wr_alloc.valid & fe_all_wr_alloc.has_tag;
   assign rd_alloc_valid    = fe_all_rd_alloc.valid & fe_all_rd_alloc.has_tag;
@@ -76,6 +80,21 @@ module mkc_order_engine
   assign wr_retire        = picked_q | drop_onehot;
   assign ack_retire.valid = oe_all_ack_q.valid;
   assign ack_retire.tag   = oe_all_ack_q.tag;
+
+  // DEAD WRITES
+  // A write is dead from the broadcast that aborts it or that carries its own failure until
+  // its tag retires. A fence taken in the broadcast cycle already leaves it out.
+  assign broadcast_onehot = cu_all_abort.valid ? (NW'(1) << cu_all_abort.tag) : '0;
+  assign wr_dead_set      = (oe_wt_abort_vec | broadcast_onehot) & wr_live_q;
+  assign wr_dead          = wr_dead_q | wr_dead_set;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_dead_q <= '0;
+    end else begin
+      wr_dead_q <= wr_dead & ~wr_retire;
+    end
+  end
 
   // Fields that order nothing here, kept apart to keep lint quiet.
   logic unused_fields;
@@ -135,6 +154,7 @@ module mkc_order_engine
     .picked_q      (picked_q),
     .pick_onehot   (pick_onehot),
     .drop_onehot   (drop_onehot),
+    .dead_q        (wr_dead_q),
     .abort_valid   (cu_all_abort.valid),
     .abort_tag     (cu_all_abort.tag),
     .abort_vec     (oe_wt_abort_vec),
@@ -184,6 +204,7 @@ module mkc_order_engine
     .wr_live_q     (wr_live_q),
     .wr_picked_q   (picked_q),
     .wr_retire     (wr_retire),
+    .wr_dead       (wr_dead),
     .cmp_ok_vec    (wt_oe_cmp_ok_vec),
     .hold          (cu_oe_hold),
     .abort_valid   (cu_all_abort.valid),

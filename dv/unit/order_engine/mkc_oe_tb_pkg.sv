@@ -30,6 +30,7 @@ package mkc_oe_tb_pkg;
     int       force_status = -1;  // -1 random, 0 error, 1 OK
     bit       hold_drop;
     bit       fail_request;   // fail while waiting, in the next cycle
+    int       dead_cycle = -1;  // broadcast that aborted it or carried its own failure
   endclass
 
   class oe_read;
@@ -269,14 +270,16 @@ package mkc_oe_tb_pkg;
       return expect_vec;
     endfunction
 
-    // A strict write is next in its stream once every older write is gone or is the one
-    // being acknowledged now.
-    function bit next_in_stream(oe_write w, int ack_tag);
+    // A strict write is next in its stream at a pick in cycle pick_cycle once every older
+    // write is gone, is the one being acknowledged now, or died before that cycle.
+    function bit next_in_stream(oe_write w, int ack_tag, int pick_cycle);
       foreach (stream_writes[w.stream][k]) begin
         oe_write older;
         older = stream_writes[w.stream][k];
         if (older == w) return 1;
-        if (older.tag != ack_tag) return 0;
+        if (older.tag != ack_tag && !(older.dead_cycle >= 0 && older.dead_cycle < pick_cycle)) begin
+          return 0;
+        end
       end
       return 0;
     endfunction
@@ -353,7 +356,8 @@ package mkc_oe_tb_pkg;
                           wb.uid));
         end
         foreach (wb.ops[m]) begin
-          if (!wb.ops[m].ok_seen && !wb.ops[m].retired) begin
+          if (!wb.ops[m].ok_seen && !wb.ops[m].retired
+              && !(wb.ops[m].dead_cycle >= 0 && wb.ops[m].dead_cycle <= pick_cycle)) begin
             error($sformatf("read burst %0d released before write tag %0d (uid %0d) completed",
                             index, wb.ops[m].tag, wb.ops[m].uid));
           end

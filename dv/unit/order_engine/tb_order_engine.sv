@@ -671,7 +671,7 @@ module tb_order_engine
         if (ack.commit) begin
           if (!last_cmp_ok[ack_tag]) fail($sformatf("write %0d committed without an OK completion",
                                                     ack_tag));
-          if (!acked.relaxed && model.stream_writes[acked.stream][0] != acked) begin
+          if (!acked.relaxed && !model.next_in_stream(acked, -1, cycle - 1)) begin
             fail($sformatf("strict write %0d (uid %0d) committed ahead of an older write", ack_tag,
                            acked.uid));
           end
@@ -733,7 +733,7 @@ module tb_order_engine
         starve[t] = 0;
         continue;
       end
-      eligible = drv_abort_ack[t] || (drv_cmp_ok[t] && (w.relaxed || model.next_in_stream(w, ack_tag)));
+      eligible = drv_abort_ack[t] || (drv_cmp_ok[t] && (w.relaxed || model.next_in_stream(w, ack_tag, cycle)));
       if (!eligible) begin
         starve[t] = 0;
       end else if (drv_credit && !drv_hold[w.stream]) begin
@@ -848,7 +848,13 @@ module tb_order_engine
     if (bcast_now != null) begin
       model.add_broadcast(bcast_now.stream, cycle);
       for (int t = 0; t < NW; t++) begin
-        if (oe_wt_abort_vec[t] && w_obj[t] != null) w_obj[t].aborted = 1;
+        if (oe_wt_abort_vec[t] && w_obj[t] != null) begin
+          w_obj[t].aborted = 1;
+          if (w_obj[t].dead_cycle < 0) w_obj[t].dead_cycle = cycle;
+        end
+      end
+      if (w_obj[bcast_now.write.tag] == bcast_now.write && bcast_now.write.dead_cycle < 0) begin
+        bcast_now.write.dead_cycle = cycle;
       end
     end
 
@@ -1457,6 +1463,7 @@ module tb_order_engine
     test_error_keeps_fence();
     test_id_order();
     `include "dv/unit/order_engine/tb_order_engine_fence_cases.svh"
+    `include "dv/unit/order_engine/tb_order_engine_dead_cases.svh"
 
     if (cov_alloc_retire == 0) fail("no allocation in the retire cycle of its stream");
     if (cov_alloc_pick == 0) fail("no allocation in the pick cycle of its stream");

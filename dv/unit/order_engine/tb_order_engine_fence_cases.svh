@@ -52,8 +52,9 @@ begin : fence_cases
   // Write D of stream 0 is blocked on its line behind write X, so it never issues. Write F of
   // stream 0 fails, the abort marks D, and the stream is re-enabled. A new strict read R then
   // takes its fence while D still holds its tag. D is dropped on wt_oe_drop_retire at offsets
-  // around the snapshot of R, and R must be released without err once D has gone. A bit kept
-  // for a tag dropped in the snapshot cycle would never clear and R would hang.
+  // around the snapshot of R, and R must be released without err. D is dead before R's
+  // fence, so R need not wait for the drop, and a bit kept for a tag dropped in the snapshot
+  // cycle would never clear and R would hang.
   cov_drop_at_snapshot    = 0;
   cov_drop_after_snapshot = 0;
   for (int offset = 0; offset < 6; offset++) begin : fence_drop_after_reenable
@@ -135,10 +136,7 @@ begin : fence_cases
     wait_idle("fence_drop_after_reenable");
     if (!d.ops[0].dropped) fail("fence_drop_after_reenable: write D was not dropped");
     if (!r.released || r.release_err) begin
-      fail("fence_drop_after_reenable: strict read not released cleanly after the drop");
-    end else if (drop_cycle >= 0 && r.release_cycle <= drop_cycle) begin
-      fail($sformatf("fence_drop_after_reenable: read released in cycle %0d, D dropped in cycle %0d",
-                     r.release_cycle, drop_cycle));
+      fail("fence_drop_after_reenable: strict read not released cleanly");
     end
   end
   $display("COVER fence_drop_at_snapshot %0d fence_drop_after_snapshot %0d", cov_drop_at_snapshot,
