@@ -169,7 +169,8 @@ column.
 Each cycle the engine picks at most one write:
 
 * commit candidate i: ``wt_oe_cmp_ok_vec[i]``, not picked, relaxed or
-  ``row[i] & ~picked`` empty, and the stream not held by ``cu_oe_hold``,
+  ``row[i] & ~picked & ~dead`` empty, and the stream not held by
+  ``cu_oe_hold``,
 * abort candidate i: ``wt_oe_abort_ack_vec[i]``, not picked, and the stream
   not held.
 
@@ -177,6 +178,19 @@ Commit and abort picks take turns when both kinds exist. A pick needs
 ``fp_oe_ack_credit_ok``. The picked bit is set at once, and the pick is
 registered into ``oe_all_ack_q`` (``mkc_ack_t``) the next cycle, which is the
 retire.
+
+A write is dead from the cycle a broadcast aborts it (``oe_wt_abort_vec``) or
+carries its own failure (``cu_all_abort.tag``) until its tag retires. A dead
+write never commits, but it can stay for ever, for example after a timeout
+when the late completion never comes, or when it was dropped behind a
+predecessor that never leaves. We therefore mask dead writes out of the commit
+test instead of waiting for their retire. The row keeps their bits, because a
+later failure of a dead write that was already sent must still abort every
+younger write of its stream through its column, including writes accepted
+after a re-enable. A write younger than a failing write and allocated before
+its broadcast is aborted by that broadcast, so the mask never lets such a
+write commit. The front end gives no tag to a write of the stream in the
+broadcast cycle, so no write is allocated in the cycle its older writes die.
 
 Hazard CAM
 ----------
@@ -206,9 +220,13 @@ AR that the front end still holds in its AW skid buffer. It waits in an
 in-order FIFO until the count of fully split write bursts of its stream reaches
 that number, so bursts of other streams never hold it. It then snapshots its
 fence vector (live writes of its stream that neither hold an OK completion nor
-have been picked) into the fence queue of ``FENCE_DEPTH`` (32) entries. Bits clear when the write gets an OK
-completion or retires, and never on an error completion. An entry with a clear
-vector whose stream is not held is released.
+have been picked nor are dead) into the fence queue of ``FENCE_DEPTH`` (32)
+entries. The snapshot is taken from next-cycle state, so a write that retires
+or dies in the insert cycle is left out. Bits clear when the write gets an OK
+completion, retires or dies, and never on an error completion. Every entry
+fenced on a write that dies is of the same stream and takes the abort mark in
+that cycle, so the clear never lets a read out without ``err``. An entry with
+a clear vector whose stream is not held is released.
 
 Relaxed and ``err`` read bursts go into a separate FIFO and are released at
 once. ``oe_fe_rburst_release`` sends one burst per cycle, oldest first within

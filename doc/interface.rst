@@ -606,8 +606,14 @@ sends at most one acknowledge per cycle.
 * A strict write (relaxed bit 0) is acknowledged with commit only when it
   holds an OK completion and every older write of its stream has been picked
   for its acknowledge. At the port this means that when its commit acknowledge
-  is sent, every older write of the stream has either been acknowledged in an
-  earlier cycle or never sends a request. Older relaxed writes count too.
+  is sent, every older write of the stream has been acknowledged in an earlier
+  cycle, never sends a request, or is covered by the next rule. Older relaxed
+  writes count too.
+* A strict write does not wait for an older write of its stream that failed,
+  or was aborted, before the AW of the younger write was accepted. Such a
+  write never commits and can stay in flight indefinitely (after a timeout
+  whose late completion never comes), so writes accepted after a re-enable
+  must not wait for it.
 * A relaxed write is acknowledged with commit once it holds an OK completion,
   in any order.
 * An abort acknowledge waits for no other write.
@@ -624,12 +630,16 @@ stream s that belongs to a write burst accepted before the AR. An AW and an AR
 accepted in the same cycle count the write as the earlier one. The read sends
 no request until each of those writes has an OK completion at the port, has
 been acknowledged, or has been dropped. If one of them fails, the whole read
-burst answers SLVERR without the fabric (see `Write failure`_). The read may
-also wait for writes of its stream from later bursts that were split before
-its fence was taken. A relaxed read waits for no write, but its request never
-goes out before an older read burst with the same ARID has been released from
-its own fence. Its R beats could not be returned earlier anyway, because R
-keeps ARID order.
+burst answers SLVERR without the fabric (see `Write failure`_). A write that
+failed, or was aborted, before the AR was accepted counts as dropped for that
+read, even while it still waits in its line's hazard chain or for a late
+completion. A later failure of such a write answers SLVERR only for strict
+reads of the stream that have not been released by then, as any failure does.
+The read may also wait for writes of its stream from later bursts that were
+split before its fence was taken. A relaxed read waits for no write, but its
+request never goes out before an older read burst with the same ARID has been
+released from its own fence. Its R beats could not be returned earlier anyway,
+because R keeps ARID order.
 
 Line hazard
 -----------
