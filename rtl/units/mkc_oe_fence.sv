@@ -27,7 +27,7 @@ module mkc_oe_fence
   input  logic [NUM_WR_TRACKERS-1:0] wr_live_q,
   input  logic [NUM_WR_TRACKERS-1:0] wr_picked_q,
   input  logic [NUM_WR_TRACKERS-1:0] wr_retire,
-  input  logic [NUM_WR_TRACKERS-1:0] wr_dead,      // failed or aborted, this cycle's marks included
+  input  logic [NUM_WR_TRACKERS-1:0] wr_dead,      // failed or aborted, this cycle included
   input  logic [NUM_WR_TRACKERS-1:0] cmp_ok_vec,
 
   // CONTAINMENT
