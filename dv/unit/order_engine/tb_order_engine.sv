@@ -1416,7 +1416,9 @@ module tb_order_engine
       step(urange(200, 1000));
       gen_enable = 0;
       wait_idle("reset in traffic", 50000);
-      if (w.ops.size() == 0 || !w.ops[0].committed || !r.released || r.release_err) begin
+      // The traffic can fail w itself or another write of stream 0, so r may answer err. The
+      // model checks the err flag against the broadcasts.
+      if (w.ops.size() == 0 || !r.released || (w.ops[0].committed == w.ops[0].failed)) begin
         fail("requests after reset did not complete cleanly");
       end
     end
