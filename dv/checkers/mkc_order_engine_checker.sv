@@ -38,6 +38,7 @@ module mkc_order_engine_checker
   input logic [NUM_RD_TRACKERS-1:0] rd_release_onehot,
   input logic [NUM_WR_TRACKERS-1:0] pick_onehot,
   input logic [NUM_WR_TRACKERS-1:0] picked_q,
+  input logic [NUM_WR_TRACKERS-1:0] wr_dead_q,
   input logic                       choose_abort,
   input logic [NUM_WR_TRACKERS-1:0] row_q [NUM_WR_TRACKERS],
   input logic [FENCE_DEPTH-1:0]     fence_valid_q,
@@ -251,7 +252,7 @@ module mkc_order_engine_checker
       pick_legal &= wt_oe_cmp_ok_vec[pick_index];
       if (!wr_relaxed_q[pick_index]) begin
         for (int unsigned j = 0; j < NW; j++) begin
-          if (older_live(j, pick_index) && !picked_q[j]) begin
+          if (older_live(j, pick_index) && !picked_q[j] && !wr_dead_q[j]) begin
             pick_legal = 1'b0;
           end
         end
@@ -564,6 +565,7 @@ bind mkc_order_engine mkc_order_engine_checker #(
   .rd_release_onehot     (rd_release_onehot),
   .pick_onehot           (pick_onehot),
   .picked_q              (picked_q),
+  .wr_dead_q             (wr_dead_q),
   .choose_abort          (u_commit_select.choose_abort),
   .row_q                 (u_age_matrix.row_q),
   .fence_valid_q         (u_fence.u_fence_queue.valid_q),

@@ -684,7 +684,7 @@ module tb_order_engine
         if (ack.commit) begin
           if (!last_cmp_ok[ack_tag]) fail($sformatf("write %0d committed without an OK completion",
                                                     ack_tag));
-          if (!acked.relaxed && model.stream_writes[acked.stream][0] != acked) begin
+          if (!acked.relaxed && !model.next_in_stream(acked, -1, cycle - 1)) begin
             fail($sformatf("strict write %0d (uid %0d) committed ahead of an older write", ack_tag,
                            acked.uid));
           end
@@ -748,7 +748,7 @@ module tb_order_engine
         starve[t] = 0;
         continue;
       end
-      eligible = drv_abort_ack[t] || (drv_cmp_ok[t] && (w.relaxed || model.next_in_stream(w, ack_tag)));
+      eligible = drv_abort_ack[t] || (drv_cmp_ok[t] && (w.relaxed || model.next_in_stream(w, ack_tag, cycle)));
       if (!eligible) begin
         starve[t] = 0;
       end else if (drv_credit && !drv_hold[w.stream]) begin
@@ -863,7 +863,13 @@ module tb_order_engine
     if (bcast_now != null) begin
       model.add_broadcast(bcast_now.stream, cycle);
       for (int t = 0; t < NW; t++) begin
-        if (oe_wt_abort_vec[t] && w_obj[t] != null) w_obj[t].aborted = 1;
+        if (oe_wt_abort_vec[t] && w_obj[t] != null) begin
+          w_obj[t].aborted = 1;
+          if (w_obj[t].dead_cycle < 0) w_obj[t].dead_cycle = cycle;
+        end
+      end
+      if (w_obj[bcast_now.write.tag] == bcast_now.write && bcast_now.write.dead_cycle < 0) begin
+        bcast_now.write.dead_cycle = cycle;
       end
     end
 
@@ -1570,9 +1576,9 @@ module tb_order_engine
       step(urange(200, 1000));
       gen_enable = 0;
       wait_idle("reset in traffic", 50000);
-      // A failure of any write of stream 0 while the read still waits marks it, so only
-      // then may it leave with err.
-      if (w.ops.size() == 0 || !w.ops[0].committed || !r.released
+      // The traffic can fail w itself or another write of stream 0. A failure of any write of
+      // stream 0 while the read still waits marks it, so only then may it leave with err.
+      if (w.ops.size() == 0 || !r.released || (w.ops[0].committed == w.ops[0].failed)
           || (r.release_err && !failed_between(0, r.accept_cycle, r.release_cycle))) begin
         fail("requests after reset did not complete cleanly");
       end
@@ -1622,6 +1628,7 @@ module tb_order_engine
     test_second_failure();
     test_id_order();
     `include "dv/unit/order_engine/tb_order_engine_fence_cases.svh"
+    `include "dv/unit/order_engine/tb_order_engine_dead_cases.svh"
 
     if (cov_alloc_retire == 0) fail("no allocation in the retire cycle of its stream");
     if (cov_alloc_pick == 0) fail("no allocation in the pick cycle of its stream");
