@@ -2,46 +2,46 @@
 package mkc_pkg;
 
   // FIXED WIDTHS
-  localparam int unsigned ADDR_W        = 48;
-  localparam int unsigned ID_W          = 10;
-  localparam int unsigned STREAM_W      = 5;
-  localparam int unsigned MAX_STREAMS   = 32;
-  localparam int unsigned LINE_BYTES    = 64;
-  localparam int unsigned LINE_BITS     = 512;
-  localparam int unsigned OFFSET_W      = 6;
-  localparam int unsigned LINE_ADDR_W   = ADDR_W - OFFSET_W;
-  localparam int unsigned CHUNKS        = 8;   // 64-bit SECDED chunks per line
-  localparam int unsigned CHECK_W       = 8;   // check bits per chunk
-  localparam int unsigned MAX_TRACKERS  = 128;
-  localparam int unsigned IDX_W         = 7;   // tracker and burst index, any configuration
-  localparam int unsigned TAG_W         = 8;   // fabric tag, write tags then read tags
-  localparam int unsigned SLICE_W       = 3;
-  localparam int unsigned MAX_SLICES    = 8;
-  localparam int unsigned AXUSER_W      = 7;   // {no-snoop, relaxed, stream}
-  localparam int unsigned LEN_W         = 8;
-  localparam int unsigned BEAT_CNT_W    = 7;   // AXI beats inside one line op, up to 64
-  localparam int unsigned CREDIT_W      = 8;
-  localparam int unsigned RX_CREDITS    = 8;   // credits the bridge hands out per RX channel
-  localparam int unsigned TIMEOUT_W     = 16;  // per-stream timeout, in ticks
-  localparam int unsigned TICK_SHIFT    = 8;   // one timeout tick is 256 cycles
-  localparam int unsigned ERR_COUNT_W   = 16;
-  localparam int unsigned COUNTER_W     = 32;
-  localparam int unsigned FENCE_DEPTH   = 32;  // strict read bursts waiting on writes
-  localparam int unsigned AW_AHEAD_W    = 2;   // AWs an AR can find in the two-entry AW skid buffer
-  localparam int unsigned WBUF_RD_LAT   = 3;   // write buffer read request to decoded data
-  localparam int unsigned APB_ADDR_W    = 12;
+  localparam int unsigned ADDR_W = 48;
+  localparam int unsigned ID_W = 10;
+  localparam int unsigned STREAM_W = 5;
+  localparam int unsigned MAX_STREAMS = 32;
+  localparam int unsigned LINE_BYTES = 64;
+  localparam int unsigned LINE_BITS = 512;
+  localparam int unsigned OFFSET_W = 6;
+  localparam int unsigned LINE_ADDR_W = ADDR_W - OFFSET_W;
+  localparam int unsigned CHUNKS = 8;  // 64-bit SECDED chunks per line
+  localparam int unsigned CHECK_W = 8;  // check bits per chunk
+  localparam int unsigned MAX_TRACKERS = 128;
+  localparam int unsigned IDX_W = 7;  // tracker and burst index, any configuration
+  localparam int unsigned TAG_W = 8;  // fabric tag, write tags then read tags
+  localparam int unsigned SLICE_W = 3;
+  localparam int unsigned MAX_SLICES = 8;
+  localparam int unsigned AXUSER_W = 7;  // {no-snoop, relaxed, stream}
+  localparam int unsigned LEN_W = 8;
+  localparam int unsigned BEAT_CNT_W = 7;  // AXI beats inside one line op, up to 64
+  localparam int unsigned CREDIT_W = 8;
+  localparam int unsigned RX_CREDITS = 8;  // credits the bridge hands out per RX channel
+  localparam int unsigned TIMEOUT_W = 16;  // per-stream timeout, in ticks
+  localparam int unsigned TICK_SHIFT = 8;  // one timeout tick is 256 cycles
+  localparam int unsigned ERR_COUNT_W = 16;
+  localparam int unsigned COUNTER_W = 32;
+  localparam int unsigned FENCE_DEPTH = 32;  // strict read bursts waiting on writes
+  localparam int unsigned AW_AHEAD_W = 2;  // AWs an AR can find in the two-entry AW skid buffer
+  localparam int unsigned WBUF_RD_LAT = 3;  // write buffer read request to decoded data
+  localparam int unsigned APB_ADDR_W = 12;
 
   // AXI USER LAYOUT
   localparam int unsigned AXUSER_STREAM_LSB = 0;
-  localparam int unsigned AXUSER_RO_BIT     = 5;
-  localparam int unsigned AXUSER_NS_BIT     = 6;
+  localparam int unsigned AXUSER_RO_BIT = 5;
+  localparam int unsigned AXUSER_NS_BIT = 6;
 
-  typedef logic [STREAM_W-1:0]    mkc_stream_t;
+  typedef logic [STREAM_W-1:0] mkc_stream_t;
   typedef logic [LINE_ADDR_W-1:0] mkc_line_addr_t;
-  typedef logic [ID_W-1:0]        mkc_axi_id_t;
-  typedef logic [IDX_W-1:0]       mkc_idx_t;
-  typedef logic [TAG_W-1:0]       mkc_tag_t;
-  typedef logic [SLICE_W-1:0]     mkc_slice_t;
+  typedef logic [ID_W-1:0] mkc_axi_id_t;
+  typedef logic [IDX_W-1:0] mkc_idx_t;
+  typedef logic [TAG_W-1:0] mkc_tag_t;
+  typedef logic [SLICE_W-1:0] mkc_slice_t;
 
   typedef enum logic [1:0] {
     AXI_BURST_FIXED = 2'd0,
@@ -160,7 +160,7 @@ package mkc_pkg;
     masks = '0;
     for (int unsigned j = 0; j < 64; j++) begin
       for (int unsigned k = 0; k < 7; k++) begin
-        masks[k][j] = mkc_secded_position(j)[k];
+        masks[k][j] = mkc_secded_position(j) [k];
       end
     end
     return masks;
@@ -192,7 +192,7 @@ package mkc_pkg;
     EVT_DEV_POISON     = 4'd12
   } mkc_err_type_e;
 
-  localparam int unsigned NUM_ERR_TYPES   = 13;
+  localparam int unsigned NUM_ERR_TYPES = 13;
   localparam int unsigned INT_OVERFLOW_BIT = 15;
 
   typedef struct packed {
@@ -220,7 +220,7 @@ package mkc_pkg;
     mkc_err_type_e kind;
   } mkc_fail_t;
 
-  localparam int unsigned FAIL_PORTS   = 3;  // completion, data send, timeout
+  localparam int unsigned FAIL_PORTS = 3;  // completion, data send, timeout
   localparam int unsigned FE_ERR_PORTS = 3;  // write buffer correction, device poison, stream range
   localparam int unsigned WT_ERR_PORTS = 1;  // unexpected completion
   localparam int unsigned RT_ERR_PORTS = 3;  // arriving data, R read, timeout
@@ -344,29 +344,29 @@ package mkc_pkg;
   // REGISTERS
   localparam logic [31:0] MKC_ID_VALUE = 32'h4D4B_4301;
 
-  localparam logic [APB_ADDR_W-1:0] REG_ID            = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] REG_PARAM0        = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] REG_PARAM1        = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS    = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] REG_INT_MASK      = 12'h014;
-  localparam logic [APB_ADDR_W-1:0] REG_INT_CLEAR     = 12'h018;
-  localparam logic [APB_ADDR_W-1:0] REG_LOG_STATUS    = 12'h020;
-  localparam logic [APB_ADDR_W-1:0] REG_LOG_HEAD0     = 12'h024;
-  localparam logic [APB_ADDR_W-1:0] REG_LOG_HEAD1     = 12'h028;
-  localparam logic [APB_ADDR_W-1:0] REG_LOG_HEAD2     = 12'h02C;
-  localparam logic [APB_ADDR_W-1:0] REG_LOG_POP       = 12'h030;
-  localparam logic [APB_ADDR_W-1:0] REG_LOG_OVERFLOW  = 12'h034;
-  localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE  = 12'h040;  // one word per error type
-  localparam logic [APB_ADDR_W-1:0] REG_STREAM_BASE   = 12'h100;  // 32 bytes per stream
-  localparam int unsigned           STREAM_STRIDE     = 32;
-  localparam logic [4:0]            SREG_CTRL         = 5'h00;
-  localparam logic [4:0]            SREG_TIMEOUT      = 5'h04;
-  localparam logic [4:0]            SREG_STATUS       = 5'h08;
-  localparam logic [4:0]            SREG_ERR_COUNT    = 5'h0C;
-  localparam logic [4:0]            SREG_CMD          = 5'h10;
+  localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_PARAM0 = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_PARAM1 = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_MASK = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_INT_CLEAR = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_STATUS = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_HEAD0 = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_HEAD1 = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_HEAD2 = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_POP = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_OVERFLOW = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE = 12'h040;  // one word per error type
+  localparam logic [APB_ADDR_W-1:0] REG_STREAM_BASE = 12'h100;  // 32 bytes per stream
+  localparam int unsigned STREAM_STRIDE = 32;
+  localparam logic [4:0] SREG_CTRL = 5'h00;
+  localparam logic [4:0] SREG_TIMEOUT = 5'h04;
+  localparam logic [4:0] SREG_STATUS = 5'h08;
+  localparam logic [4:0] SREG_ERR_COUNT = 5'h0C;
+  localparam logic [4:0] SREG_CMD = 5'h10;
 
-  localparam logic [15:0]          INT_MASK_RESET    = 16'h1C00;  // corrected errors and device poison
-  localparam logic [TIMEOUT_W-1:0] TIMEOUT_RESET     = 16'd64;
+  localparam logic [15:0] INT_MASK_RESET = 16'h1C00;  // corrected errors and device poison
+  localparam logic [TIMEOUT_W-1:0] TIMEOUT_RESET = 16'd64;
 
   typedef struct packed {
     logic [MAX_STREAMS-1:0] drain;

@@ -28,7 +28,7 @@ UNIT_PREFIXES = [
     ("mkc_wr_tracker", "wr_tracker"), ("mkc_wt_", "wr_tracker"),
     ("mkc_rd_tracker", "rd_tracker"), ("mkc_rt_", "rd_tracker"),
     ("mkc_fabric_port", "fabric_port"), ("mkc_fp_", "fabric_port"),
-    ("mkc_containment", "containment"), ("mkc_regs", "regs"),
+    ("mkc_containment", "containment"), ("mkc_cu_", "containment"), ("mkc_regs", "regs"),
     ("mkc_secded_", "secded"), ("mkc_fifo", "fifo"),
     ("mkc_skid_buffer", "skid_buffer"), ("mkc_rr_arbiter", "arbiter"),
     ("mkc_find_first", "arbiter"), ("mkc_ram_1r1w", "ram"),

@@ -22,12 +22,12 @@ module mkc_ram_1r1w #(
 `endif
 
   localparam int unsigned MACRO_WIDTH = 64;
-  localparam int unsigned MACRO_ROWS  = (DEPTH <= 64) ? 64 : 128;
+  localparam int unsigned MACRO_ROWS = (DEPTH <= 64) ? 64 : 128;
   localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_ROWS);
-  localparam int unsigned COLUMNS     = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-  localparam int unsigned BANKS       = (DEPTH + MACRO_ROWS - 1) / MACRO_ROWS;
-  localparam int unsigned BANK_W      = (BANKS > 1) ? $clog2(BANKS) : 1;
-  localparam int unsigned PADDED_W    = COLUMNS * MACRO_WIDTH;
+  localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+  localparam int unsigned BANKS = (DEPTH + MACRO_ROWS - 1) / MACRO_ROWS;
+  localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam int unsigned PADDED_W = COLUMNS * MACRO_WIDTH;
 
   if (USE_MACROS) begin : g_macros
     logic [PADDED_W-1:0]     write_padded;
@@ -91,7 +91,7 @@ module mkc_ram_1r1w #(
 
     assign rd_data_o = WIDTH'(read_bank[read_bank_q]);
   end else begin : g_behavioral
-    logic [WIDTH-1:0] memory_q [DEPTH];
+    logic [WIDTH-1:0] memory_q[DEPTH];
 
     always_ff @(posedge clk) begin
       if (wr_en_i) begin

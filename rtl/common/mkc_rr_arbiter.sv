@@ -23,14 +23,18 @@ module mkc_rr_arbiter #(
 
   assign masked_req = req_i & mask_q;
 
-  mkc_find_first #(.N(N)) u_masked (
+  mkc_find_first #(
+    .N(N)
+  ) u_masked (
     .req_i    (masked_req),
     .valid_o  (masked_valid),
     .onehot_o (masked_onehot),
     .index_o  (masked_index)
   );
 
-  mkc_find_first #(.N(N)) u_plain (
+  mkc_find_first #(
+    .N(N)
+  ) u_plain (
     .req_i    (req_i),
     .valid_o  (plain_valid),
     .onehot_o (plain_onehot),

@@ -58,28 +58,28 @@ module mkc_containment
 
   localparam int unsigned NUM_SOURCES = FAIL_PORTS + FE_ERR_PORTS + WT_ERR_PORTS
                                         + RT_ERR_PORTS + FP_ERR_PORTS;
-  localparam int unsigned SOURCE_W    = $clog2(NUM_SOURCES);
-  localparam int unsigned LOG_DEPTH   = 16;
+  localparam int unsigned SOURCE_W = $clog2(NUM_SOURCES);
+  localparam int unsigned LOG_DEPTH = 16;
   localparam int unsigned LOG_LEVEL_W = $clog2(LOG_DEPTH + 1);
-  localparam int unsigned DEADLINE_W  = TIMEOUT_W + 2;
-  localparam int unsigned WR_PTR_W    = $clog2(NUM_WR_TRACKERS);
-  localparam int unsigned RD_PTR_W    = $clog2(NUM_RD_TRACKERS);
+  localparam int unsigned DEADLINE_W = TIMEOUT_W + 2;
+  localparam int unsigned WR_PTR_W = $clog2(NUM_WR_TRACKERS);
+  localparam int unsigned RD_PTR_W = $clog2(NUM_RD_TRACKERS);
   localparam int unsigned EVENT_SUM_W = $clog2(NUM_SOURCES + 1);
   localparam int unsigned STREAM_IDX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
 
   typedef logic [DEADLINE_W-1:0] deadline_t;
 
   // Event ports in order, and the kind of tracker each one names.
-  localparam int unsigned FE_BASE       = FAIL_PORTS;
-  localparam int unsigned WT_BASE       = FE_BASE + FE_ERR_PORTS;
-  localparam int unsigned RT_BASE       = WT_BASE + WT_ERR_PORTS;
-  localparam int unsigned FP_BASE       = RT_BASE + RT_ERR_PORTS;
+  localparam int unsigned FE_BASE = FAIL_PORTS;
+  localparam int unsigned WT_BASE = FE_BASE + FE_ERR_PORTS;
+  localparam int unsigned RT_BASE = WT_BASE + WT_ERR_PORTS;
+  localparam int unsigned FP_BASE = RT_BASE + RT_ERR_PORTS;
   localparam int unsigned FE_RANGE_PORT = FE_BASE + 2;
-  localparam int unsigned RT_ECC_PORT   = RT_BASE + 1;
+  localparam int unsigned RT_ECC_PORT = RT_BASE + 1;
 
   // EVENT COLLECTION
   // Failures are logged like any other error, so every source becomes one event port.
-  mkc_err_event_t events [NUM_SOURCES];
+  mkc_err_event_t events[NUM_SOURCES];
 
   always_comb begin
     for (int unsigned p = 0; p < FAIL_PORTS; p++) begin
@@ -91,17 +91,17 @@ module mkc_containment
       events[p].tag       = wt_cu_fail[p].tag;
     end
     for (int unsigned p = 0; p < FE_ERR_PORTS; p++) begin
-      events[FAIL_PORTS + p] = fe_cu_err[p];
+      events[FAIL_PORTS+p] = fe_cu_err[p];
     end
     for (int unsigned p = 0; p < WT_ERR_PORTS; p++) begin
-      events[FAIL_PORTS + FE_ERR_PORTS + p] = wt_cu_err[p];
+      events[FAIL_PORTS+FE_ERR_PORTS+p] = wt_cu_err[p];
     end
     for (int unsigned p = 0; p < RT_ERR_PORTS; p++) begin
-      events[FAIL_PORTS + FE_ERR_PORTS + WT_ERR_PORTS + p] = rt_cu_err[p];
+      events[FAIL_PORTS+FE_ERR_PORTS+WT_ERR_PORTS+p] = rt_cu_err[p];
     end
     // The fabric port knows no streams, so its records take the stream of the named tracker.
     for (int unsigned p = 0; p < FP_ERR_PORTS; p++) begin
-      events[FAIL_PORTS + FE_ERR_PORTS + WT_ERR_PORTS + RT_ERR_PORTS + p] = fp_cu_err[p];
+      events[FAIL_PORTS+FE_ERR_PORTS+WT_ERR_PORTS+RT_ERR_PORTS+p] = fp_cu_err[p];
       if (fp_cu_err[p].tag_valid) begin
         events[FAIL_PORTS + FE_ERR_PORTS + WT_ERR_PORTS + RT_ERR_PORTS + p].stream =
           fp_cu_err[p].is_read ? oe_all_rd_stream[fp_cu_err[p].tag[RD_PTR_W-1:0]]
@@ -142,7 +142,7 @@ module mkc_containment
   assign abort_pending_d = abort_pick_req | fail_now_tag;
 
   mkc_find_first #(
-    .N (NUM_WR_TRACKERS)
+    .N(NUM_WR_TRACKERS)
   ) u_abort_pick (
     .req_i    (abort_pick_req),
     .valid_o  (abort_pick_valid),
@@ -194,7 +194,7 @@ module mkc_containment
   assign cu_oe_hold = stream_hold_q;
 
   // STREAM STATES
-  mkc_stream_state_e stream_state_q [NUM_STREAMS];
+  mkc_stream_state_e stream_state_q[NUM_STREAMS];
 
   for (genvar s = 0; s < NUM_STREAMS; s++) begin : g_stream
     mkc_stream_state_e stream_state_d;
@@ -284,7 +284,7 @@ module mkc_containment
   // EVENT STAGE
   // Every event is registered once; counters, status and the per-stream counts work from
   // this copy so the event fan-in stays off the source units' paths.
-  mkc_err_event_t event_q [NUM_SOURCES];
+  mkc_err_event_t event_q[NUM_SOURCES];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,9 +337,9 @@ module mkc_containment
     always_comb begin
       stream_events = '0;
       for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
-        stream_events += EVENT_SUM_W'(event_q[p].valid && is_error(event_q[p].kind)
-                                      && event_q[p].kind != ERR_STREAM_RANGE
-                                      && event_q[p].stream == mkc_stream_t'(s));
+        stream_events +=
+            EVENT_SUM_W'(event_q[p].valid && is_error(event_q[p].kind) && event_q[p].kind !=
+                         ERR_STREAM_RANGE && event_q[p].stream == mkc_stream_t'(s));
       end
     end
 
@@ -424,7 +424,7 @@ module mkc_containment
   end
 
   mkc_rr_arbiter #(
-    .N (NUM_SOURCES)
+    .N(NUM_SOURCES)
   ) u_log_arbiter (
     .clk     (clk),
     .rst_n   (rst_n),

@@ -202,7 +202,7 @@ module mkc_fabric_port
   // A pick of the ordering engine shows on oe_all_ack_q a cycle later and has already been
   // paid for when the next pick asks. The line address is read now because the tag frees after it.
   mkc_fp_tx_credit #(
-    .TAKE_W (1)
+    .TAKE_W(1)
   ) u_ack_credit (
     .clk        (clk),
     .rst_n      (rst_n),

@@ -12,9 +12,9 @@ module mkc_fp_ready_queue #(
   input  logic                out_take     // out_index is sent this cycle
 );
 
-  localparam int unsigned DEPTH   = NUM_TAGS;  // one entry per tag at most
+  localparam int unsigned DEPTH = NUM_TAGS;  // one entry per tag at most
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-  localparam int unsigned SLOTS   = 4;
+  localparam int unsigned SLOTS = 4;
 
   logic [INDEX_W-1:0]  entry_q [DEPTH];
   logic [INDEX_W-1:0]  head_q;
@@ -77,7 +77,7 @@ module mkc_fp_ready_queue #(
   assign fresh_reversed = reverse(fresh);
 
   mkc_find_first #(
-    .N (NUM_TAGS)
+    .N(NUM_TAGS)
   ) u_low (
     .req_i    (fresh),
     .valid_o  (low_valid),
@@ -86,7 +86,7 @@ module mkc_fp_ready_queue #(
   );
 
   mkc_find_first #(
-    .N (NUM_TAGS)
+    .N(NUM_TAGS)
   ) u_high (
     .req_i    (fresh_reversed),
     .valid_o  (),
@@ -98,7 +98,7 @@ module mkc_fp_ready_queue #(
   assign high_onehot = reverse(high_reversed);
 
   mkc_find_first #(
-    .N (NUM_TAGS)
+    .N(NUM_TAGS)
   ) u_second_low (
     .req_i    (fresh & ~low_onehot),
     .valid_o  (second_low_valid),
@@ -107,7 +107,7 @@ module mkc_fp_ready_queue #(
   );
 
   mkc_find_first #(
-    .N (NUM_TAGS)
+    .N(NUM_TAGS)
   ) u_second_high (
     .req_i    (fresh_reversed & ~high_reversed),
     .valid_o  (),

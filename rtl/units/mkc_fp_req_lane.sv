@@ -51,7 +51,7 @@ module mkc_fp_req_lane
   // A resend matched in this cycle goes first, then waiting resends, then new requests. No
   // tag goes out twice because the trackers drop a request bit in the cycle after its pick.
   mkc_rr_arbiter #(
-    .N (NUM_TAGS)
+    .N(NUM_TAGS)
   ) u_resend_arbiter (
     .clk     (clk),
     .rst_n   (rst_n),
@@ -63,7 +63,7 @@ module mkc_fp_req_lane
   );
 
   mkc_fp_ready_queue #(
-    .NUM_TAGS (NUM_TAGS)
+    .NUM_TAGS(NUM_TAGS)
   ) u_ready_queue (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -86,7 +86,7 @@ module mkc_fp_req_lane
 
   // LANE CREDIT
   mkc_fp_tx_credit #(
-    .TAKE_W (1)
+    .TAKE_W(1)
   ) u_credit (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -103,7 +103,7 @@ module mkc_fp_req_lane
     for (int unsigned i = 0; i < NUM_TAGS; i++) begin
       if (pick_index == INDEX_W'(i)) begin
         pick_line_addr |= line_addr[i];
-        pick_info      |= req_info[i];
+        pick_info |= req_info[i];
       end
     end
   end

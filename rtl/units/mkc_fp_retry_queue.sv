@@ -40,8 +40,8 @@ module mkc_fp_retry_queue
   input  logic [NUM_RD_TRACKERS-1:0] rd_take_vec
 );
 
-  localparam int unsigned NUM_TAGS  = NUM_WR_TRACKERS + NUM_RD_TRACKERS;
-  localparam int unsigned COUNT_W   = $clog2(NUM_TAGS + 1);
+  localparam int unsigned NUM_TAGS = NUM_WR_TRACKERS + NUM_RD_TRACKERS;
+  localparam int unsigned COUNT_W = $clog2(NUM_TAGS + 1);
 
   mkc_tag_t             retry_tag;
   mkc_slice_t           retry_slice;
@@ -224,7 +224,7 @@ module mkc_fp_retry_queue
   end
 
   mkc_find_first #(
-    .N (NUM_SLICES)
+    .N(NUM_SLICES)
   ) u_fill_pick (
     .req_i    (listed_vec & ~prep_valid_q),
     .valid_o  (fill_valid),
@@ -250,13 +250,13 @@ module mkc_fp_retry_queue
     for (int unsigned i = 0; i < NUM_WR_TRACKERS; i++) begin
       if (!fill_is_read && (fill_index == IDX_W'(i))) begin
         fill_line_addr |= oe_all_wr_line_addr[i];
-        fill_info      |= wt_fp_req_info[i];
+        fill_info |= wt_fp_req_info[i];
       end
     end
     for (int unsigned i = 0; i < NUM_RD_TRACKERS; i++) begin
       if (fill_is_read && (fill_index == IDX_W'(i))) begin
         fill_line_addr |= oe_all_rd_line_addr[i];
-        fill_info      |= rt_fp_req_info[i];
+        fill_info |= rt_fp_req_info[i];
       end
     end
   end

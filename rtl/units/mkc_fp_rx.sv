@@ -38,11 +38,11 @@ module mkc_fp_rx
   output mkc_err_event_t             rx_err_q
 );
 
-  localparam int unsigned NUM_TAGS       = NUM_WR_TRACKERS + NUM_RD_TRACKERS;
+  localparam int unsigned NUM_TAGS = NUM_WR_TRACKERS + NUM_RD_TRACKERS;
   localparam int unsigned BEATS_PER_LINE = LINE_BITS / DATA_WIDTH;
   localparam int unsigned ERR_SOURCES = 3;  // one per receive channel
-  localparam int unsigned ERR_DEPTH   = 8;
-  localparam int unsigned ERR_PTR_W   = $clog2(ERR_DEPTH);
+  localparam int unsigned ERR_DEPTH = 8;
+  localparam int unsigned ERR_PTR_W = $clog2(ERR_DEPTH);
   localparam int unsigned ERR_LEVEL_W = $clog2(ERR_DEPTH + 1) + 1;  // one spare bit for the sum
 
   typedef struct packed {

@@ -36,9 +36,9 @@ module mkc_fp_tx_data
 );
 
   localparam int unsigned BEATS_PER_LINE = LINE_BITS / DATA_WIDTH;
-  localparam int unsigned INDEX_W        = $clog2(NUM_WR_TRACKERS);
-  localparam int unsigned TAKE_W         = $clog2(BEATS_PER_LINE + 1);
-  localparam logic        LAST_BEAT      = 1'(BEATS_PER_LINE - 1);
+  localparam int unsigned INDEX_W = $clog2(NUM_WR_TRACKERS);
+  localparam int unsigned TAKE_W = $clog2(BEATS_PER_LINE + 1);
+  localparam logic LAST_BEAT = 1'(BEATS_PER_LINE - 1);
 
   logic [CREDIT_W-1:0]        credit_count;
   logic                       credit_ok;
@@ -71,7 +71,7 @@ module mkc_fp_tx_data
   assign pick       = arb_valid & credit_ok & issue_free;
 
   mkc_rr_arbiter #(
-    .N (NUM_WR_TRACKERS)
+    .N(NUM_WR_TRACKERS)
   ) u_arbiter (
     .clk     (clk),
     .rst_n   (rst_n),
@@ -83,7 +83,7 @@ module mkc_fp_tx_data
   );
 
   mkc_fp_tx_credit #(
-    .TAKE_W (TAKE_W)
+    .TAKE_W(TAKE_W)
   ) u_credit (
     .clk        (clk),
     .rst_n      (rst_n),

@@ -24,7 +24,7 @@ module mkc_oe_commit_select
   output mkc_ack_t                   ack_q
 );
 
-  localparam int unsigned N       = NUM_WR_TRACKERS;
+  localparam int unsigned N = NUM_WR_TRACKERS;
   localparam int unsigned INDEX_W = (N > 1) ? $clog2(N) : 1;
 
   logic [MAX_STREAMS-1:0] hold_all;
@@ -57,7 +57,7 @@ module mkc_oe_commit_select
 
   // ARBITERS
   mkc_rr_arbiter #(
-    .N (N)
+    .N(N)
   ) u_commit_arbiter (
     .clk     (clk),
     .rst_n   (rst_n),
@@ -69,7 +69,7 @@ module mkc_oe_commit_select
   );
 
   mkc_rr_arbiter #(
-    .N (N)
+    .N(N)
   ) u_abort_arbiter (
     .clk     (clk),
     .rst_n   (rst_n),

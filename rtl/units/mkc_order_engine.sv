@@ -143,7 +143,7 @@ module mkc_order_engine
 
   // AGE MATRIX
   mkc_oe_age_matrix #(
-    .NUM_WR_TRACKERS (NW)
+    .NUM_WR_TRACKERS(NW)
   ) u_age_matrix (
     .clk           (clk),
     .alloc_valid   (wr_alloc_valid),

@@ -49,9 +49,9 @@ module mkc_rd_tracker
   output logic [NUM_STREAMS-1:0]     rt_cu_stream_busy
 );
 
-  localparam int unsigned NRD           = NUM_RD_TRACKERS;
-  localparam int unsigned ROWS          = LINE_BITS / DATA_WIDTH;
-  localparam int unsigned ROW_ADDR_W    = $clog2(NRD * ROWS);
+  localparam int unsigned NRD = NUM_RD_TRACKERS;
+  localparam int unsigned ROWS = LINE_BITS / DATA_WIDTH;
+  localparam int unsigned ROW_ADDR_W = $clog2(NRD * ROWS);
   localparam int unsigned BURST_BEATS_W = LEN_W + 1;
 
   // TAG TABLE SIGNALS

@@ -49,7 +49,7 @@ module mkc_regs
   } access_e;
 
   localparam logic [15:0] INT_STATUS_BITS = 16'h9FFF;  // error types 0..12 and log overflow
-  localparam logic [6:0]  STREAM_BLOCK_BASE = 7'(REG_STREAM_BASE / STREAM_STRIDE);
+  localparam logic [6:0] STREAM_BLOCK_BASE = 7'(REG_STREAM_BASE / STREAM_STRIDE);
 
   access_e                access;
   mkc_err_record_t        log_head;

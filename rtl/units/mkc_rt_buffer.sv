@@ -25,7 +25,7 @@ module mkc_rt_buffer
 );
 
   localparam int unsigned CHECK_BITS = ROW_CHUNKS * CHECK_W;
-  localparam int unsigned WORD_W     = DATA_WIDTH + CHECK_BITS;
+  localparam int unsigned WORD_W = DATA_WIDTH + CHECK_BITS;
 
   // ENCODE
   logic [CHECK_BITS-1:0] write_check;

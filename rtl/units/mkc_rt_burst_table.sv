@@ -108,8 +108,7 @@ module mkc_rt_burst_table
   logic [NRD-1:0] head_hit;
   logic [NRD-1:0] second_hit;
 
-  function automatic logic ready_hit(mkc_idx_t tag, mkc_idx_event_t done,
-                                     mkc_idx_event_t timeout);
+  function automatic logic ready_hit(mkc_idx_t tag, mkc_idx_event_t done, mkc_idx_event_t timeout);
     return (done.valid & (done.tag == tag)) | (timeout.valid & (timeout.tag == tag));
   endfunction
 
@@ -157,7 +156,7 @@ module mkc_rt_burst_table
   end
 
   mkc_rr_arbiter #(
-    .N (NRD)
+    .N(NRD)
   ) u_pick (
     .clk     (clk),
     .rst_n   (rst_n),
@@ -311,7 +310,7 @@ module mkc_rt_burst_table
     lookup_tag_d   = '0;
     for (int unsigned b = 0; b < NRD; b++) begin
       lookup_valid_d |= advance[b] & next_second[b].valid;
-      lookup_tag_d   |= pick_onehot[b] ? next_second[b].tag : '0;
+      lookup_tag_d |= pick_onehot[b] ? next_second[b].tag : '0;
     end
   end
 
@@ -358,8 +357,8 @@ module mkc_rt_burst_table
   always_comb begin
     pred_index = '0;
     for (int unsigned b = 0; b < NRD; b++) begin
-      id_match[b]     = live_q[b] & id_tail_q[b] & (id_q[b] == fe_all_rburst_alloc.id);
-      pred_index     |= id_match[b] ? mkc_idx_t'(b) : '0;
+      id_match[b] = live_q[b] & id_tail_q[b] & (id_q[b] == fe_all_rburst_alloc.id);
+      pred_index |= id_match[b] ? mkc_idx_t'(b) : '0;
       pred_release[b] = leave_valid_q & (pred_q[b] == leave_burst_q);
     end
     pred_found = |id_match;
@@ -413,10 +412,10 @@ module mkc_rt_burst_table
     bt_rp_line_stream  = '0;
     for (int unsigned b = 0; b < NRD; b++) begin
       bt_rp_line_has_tag |= pick_onehot[b] & head_q[b].valid;
-      bt_rp_line_tag     |= pick_onehot[b] ? head_q[b].tag : '0;
-      bt_rp_line_beats   |= pick_onehot[b] ? untagged_beats_q[b] : '0;
-      bt_rp_line_id      |= pick_onehot[b] ? id_q[b] : '0;
-      bt_rp_line_stream  |= pick_onehot[b] ? stream_q[b] : '0;
+      bt_rp_line_tag |= pick_onehot[b] ? head_q[b].tag : '0;
+      bt_rp_line_beats |= pick_onehot[b] ? untagged_beats_q[b] : '0;
+      bt_rp_line_id |= pick_onehot[b] ? id_q[b] : '0;
+      bt_rp_line_stream |= pick_onehot[b] ? stream_q[b] : '0;
     end
   end
 
@@ -429,7 +428,7 @@ module mkc_rt_burst_table
   logic [NRD-1:0]       free_onehot;
 
   mkc_find_first #(
-    .N (NRD)
+    .N(NRD)
   ) u_free_burst (
     .req_i    (~live_q),
     .valid_o  (rt_fe_burst_free_valid),

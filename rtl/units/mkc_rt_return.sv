@@ -54,12 +54,12 @@ module mkc_rt_return
   output mkc_err_event_t             rp_cu_ecc_err
 );
 
-  localparam int unsigned NRD         = NUM_RD_TRACKERS;
-  localparam int unsigned LINE_DEPTH  = 2;
+  localparam int unsigned NRD = NUM_RD_TRACKERS;
+  localparam int unsigned LINE_DEPTH = 2;
   // Four entries cover the three cycles from a buffer read to the FIFO output, which
   // lets rready held high take a beat every cycle.
-  localparam int unsigned OUT_DEPTH   = 4;
-  localparam int unsigned OUT_CREDIT_W    = $clog2(OUT_DEPTH + 1);
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_CREDIT_W = $clog2(OUT_DEPTH + 1);
 
   typedef struct packed {
     logic                     has_tag;

@@ -95,7 +95,7 @@ module mkc_rt_tag_table
   logic [NRD-1:0]       free_onehot;
 
   mkc_find_first #(
-    .N (NRD)
+    .N(NRD)
   ) u_free_tag (
     .req_i    (idle_vec),
     .valid_o  (rt_fe_tag_free_valid),
@@ -191,7 +191,7 @@ module mkc_rt_tag_table
   end
 
   mkc_find_first #(
-    .N (NRD)
+    .N(NRD)
   ) u_unsent_drop (
     .req_i    (unsent_drop_vec),
     .valid_o  (unsent_drop_found),

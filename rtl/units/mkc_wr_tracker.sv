@@ -179,7 +179,7 @@ module mkc_wr_tracker
 
   // FREE TAG OFFER
   mkc_find_first #(
-    .N (NUM_WR_TRACKERS)
+    .N(NUM_WR_TRACKERS)
   ) u_tag_free (
     .req_i    (~line_live),
     .valid_o  (tag_free_found),
@@ -193,7 +193,7 @@ module mkc_wr_tracker
   // DROP RETIRE
   // The pick is registered, and the line waits in its drop state until the pulse frees it.
   mkc_find_first #(
-    .N (NUM_WR_TRACKERS)
+    .N(NUM_WR_TRACKERS)
   ) u_drop (
     .req_i    (drop_candidate),
     .valid_o  (drop_found),
@@ -206,7 +206,7 @@ module mkc_wr_tracker
     drop_answered_d = 1'b0;
     for (int unsigned i = 0; i < NUM_WR_TRACKERS; i++) begin
       if (drop_pick[i]) begin
-        drop_burst_d    |= line_burst[i];
+        drop_burst_d |= line_burst[i];
         drop_answered_d |= line_timed_out[i];
       end
     end
@@ -259,7 +259,7 @@ module mkc_wr_tracker
       end
       if (timeout_hit[i]) begin
         timeout_stream |= line_stream[i];
-        timeout_burst  |= line_burst[i];
+        timeout_burst |= line_burst[i];
       end
     end
   end

@@ -94,7 +94,7 @@ module mkc_wt_burst_table
 
   // FREE ENTRY OFFER
   mkc_find_first #(
-    .N (NUM_BURSTS)
+    .N(NUM_BURSTS)
   ) u_free (
     .req_i    (~busy_vec),
     .valid_o  (free_found),
@@ -216,7 +216,7 @@ module mkc_wt_burst_table
 
   // B SELECTION
   mkc_rr_arbiter #(
-    .N (NUM_BURSTS)
+    .N(NUM_BURSTS)
   ) u_b_arbiter (
     .clk     (clk),
     .rst_n   (rst_n),
@@ -236,7 +236,7 @@ module mkc_wt_burst_table
     b_error = 1'b0;
     for (int unsigned b = 0; b < NUM_BURSTS; b++) begin
       if (grant[b]) begin
-        b_id    |= id_q[b];
+        b_id |= id_q[b];
         b_error |= ctrl_q[b].err | (ctrl_q[b].late & ctrl_q[b].line_fail);
       end
     end
@@ -248,7 +248,7 @@ module mkc_wt_burst_table
   // The entry stays busy until its B is taken at the port, so the stream is not idle while
   // the B waits in the skid buffer.
   mkc_skid_buffer #(
-    .WIDTH ($bits(mkc_idx_t) + ID_W + 2)
+    .WIDTH($bits(mkc_idx_t) + ID_W + 2)
   ) u_b_output (
     .clk       (clk),
     .rst_n     (rst_n),
