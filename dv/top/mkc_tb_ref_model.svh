@@ -1,9 +1,16 @@
+class mkc_tb_stream_event;
+  longint low;
+  longint high;
+  int     kind;   // 0 failure, 1 drain, 2 re-enable
+endclass
+
 class mkc_tb_failure;
   longint        age;        // the failing write
   longint        low;        // failure cycle F lies in [low, high]
   longint        high;
   bit            definite;
   longint        reenable = 64'h7FFF_FFFF_FFFF_FFFF;  // first re-enable access from F on
+  mkc_tb_stream_event state_event;
 endclass
 
 // One error log record, as predicted or as read from LOG_HEAD0 to LOG_HEAD2
@@ -15,17 +22,12 @@ class mkc_tb_log_record;
   longint line_addr;
   longint cycle;
   bit     any_stream;   // a read the model could not tie to one stream
+  int     op_uid = -1;  // unsent line op that may have timed out, its tag unknown
 
   function string describe();
     return $sformatf("type %0d stream %0d tag valid %0d tag %0d line 0x%0h", kind, stream, tag_valid,
                      tag, line_addr);
   endfunction
-endclass
-
-class mkc_tb_stream_event;
-  longint low;
-  longint high;
-  int     kind;   // 0 failure, 1 drain, 2 re-enable
 endclass
 
 class mkc_tb_setting;
@@ -66,6 +68,7 @@ class mkc_tb_ref_model;
   localparam int FAIL_ACCEPT_WINDOW = 3;    // requests accepted up to F + 3 may still pass
   localparam int FAIL_MARK_WINDOW   = 16;   // bursts accepted up to F + 16 may still be marked
   localparam int COMMAND_WINDOW     = 3;    // drain and re-enable act within 3 cycles
+  localparam longint NEVER          = 64'h3FFF_FFFF_FFFF_FFFF;  // leaves room for a window on top
 
   // AXI expectations
   mkc_tb_burst   b_queue[int][$];
@@ -93,6 +96,18 @@ class mkc_tb_ref_model;
 
   // options
   bit            expect_early_before_completion;
+
+  // unsent timeouts, by op uid
+  mkc_tb_line_op unsent_watch[$];                 // ops not yet armed, by due cycle
+  mkc_tb_line_op unsent_idle[$];                  // ops of streams whose timeouts are off
+  mkc_tb_line_op unsent_required[$];              // by deadline
+  longint        unsent_from[int];                // earliest cycle the op can be ready
+  longint        unsent_due[int];                 // earliest cycle it can time out unsent
+  longint        unsent_deadline[int];            // it must have timed out by then if still unsent
+  mkc_tb_line_op unsent_armed[int];
+  mkc_tb_log_record unsent_record[int];
+  mkc_tb_failure unsent_failure[int];
+  bit [1:0]      unsent_prior[int];               // timeout_possible and may_drop before arming
 
   // error log expectations
   mkc_tb_log_record log_exact[NUM_ERR_TYPES][$];   // types whose every event is known
@@ -157,6 +172,16 @@ class mkc_tb_ref_model;
     line_owner.delete();
     line_free_cycle.delete();
     line_history.delete();
+    unsent_watch.delete();
+    unsent_idle.delete();
+    unsent_required.delete();
+    unsent_from.delete();
+    unsent_due.delete();
+    unsent_deadline.delete();
+    unsent_armed.delete();
+    unsent_record.delete();
+    unsent_failure.delete();
+    unsent_prior.delete();
   endfunction
 
   // REGISTER SHADOW
@@ -172,6 +197,7 @@ class mkc_tb_ref_model;
     setting.cycle = cycle;
     setting.value = value;
     timeout_writes[stream].push_back(setting);
+    reschedule_unsent(stream);
   endfunction
 
   function void note_command(int stream, int kind, longint cycle);
@@ -307,6 +333,7 @@ class mkc_tb_ref_model;
       if (op.poison != '0) expect_count(EVT_DEV_POISON, op.stream, 0);
       if (burst.no_fabric_maybe || failure_pending(op.stream, cycle)) op.may_drop = 1;
       stream_writes[op.stream].push_back(op);
+      if (op.wdone_cycle >= 0) watch_unsent(op, cycle);
       write_lines_open++;
       pending_writes[op.line_addr].push_back(op);
       latest_write[{op.line_addr[41:0], 5'(op.stream)}] = op;
@@ -317,7 +344,10 @@ class mkc_tb_ref_model;
   function void w_beat(mkc_tb_burst burst, int beat, longint cycle);
     mkc_tb_line_op op = burst.ops[burst.beat_op[beat]];
     burst.w_beats_done++;
-    if (beat == op.last_beat) op.wdone_cycle = cycle;
+    if (beat == op.last_beat) begin
+      op.wdone_cycle = cycle;
+      if (burst.addr_cycle >= 0 && !burst.no_fabric) watch_unsent(op, cycle);
+    end
     if (beat == burst.len) burst.wlast_cycle = cycle;
   endfunction
 
@@ -348,6 +378,7 @@ class mkc_tb_ref_model;
         end
       end
       pending_reads[op.line_addr].push_back(op);
+      watch_unsent(op, cycle);
     end
     if (cfg.verbose > 1) mkc_tb_note($sformatf("AR %s", burst.describe()));
   endfunction
@@ -425,6 +456,7 @@ class mkc_tb_ref_model;
       end
     end
     if (burst.no_fabric_maybe) okay_allowed = 1;
+    if (!burst.no_fabric && !burst.late_mode && resp == AXI_RESP_OKAY) note_ready_by(burst.ops[burst.ops.size() - 1], cycle);
 
     if (resp == AXI_RESP_OKAY && !okay_allowed) begin
       mkc_tb_error($sformatf("B OKAY for %s, expected SLVERR", burst.describe()));
@@ -710,7 +742,11 @@ class mkc_tb_ref_model;
     end
     op = pending_reads[request.line_addr][chosen];
     if (count > 1) begin
-      foreach (pending_reads[request.line_addr][position]) pending_reads[request.line_addr][position].match_shared = 1;
+      foreach (pending_reads[request.line_addr][position]) begin
+        mkc_tb_line_op candidate = pending_reads[request.line_addr][position];
+        candidate.match_shared = 1;
+        if (unsent_record.exists(candidate.uid)) widen_stream(unsent_record[candidate.uid]);
+      end
     end
     pending_reads[request.line_addr].delete(chosen);
     if (pending_reads[request.line_addr].size() == 0) pending_reads.delete(request.line_addr);
@@ -719,6 +755,7 @@ class mkc_tb_ref_model;
     op.req_cycle    = cycle;
     op.match_unique = (count == 1) && !op.match_shared;
     tag_op[request.tag] = op;
+    unsent_cleared(op, cycle);
   endfunction
 
   function string explain_reads(longint line, longint cycle);
@@ -794,13 +831,14 @@ class mkc_tb_ref_model;
     op.req_cycle  = request.cycle;
     op.data_cycle = cycle;
     tag_op[tag]   = op;
+    unsent_cleared(op, request.cycle);
     if (op.poison != '0) begin
       count_possible[EVT_DEV_POISON]--;
       count_exact[EVT_DEV_POISON]++;
     end
     if (buffer_errors.exists(op.uid)) begin
       expect_record(ERR_WBUF_DED, op.stream, 1, tag, op.line_addr, cycle, 1);
-      add_failure(op, cycle, cycle, 1);
+      void'(add_failure(op, cycle, cycle, 1));
     end
     if (request.delayed) apply_timeout(op, request);
     if (op.must_not_send) begin
@@ -830,12 +868,12 @@ class mkc_tb_ref_model;
     if (status != FAB_OK) begin
       expect_record((status == FAB_DATA_ERR) ? ERR_WR_CMP_DATA : ERR_WR_CMP_NONDATA, op.stream, 1, tag,
                     op.line_addr, cycle, 1);
-      add_failure(op, cycle, cycle, 1);
+      void'(add_failure(op, cycle, cycle, 1));
     end
   endfunction
 
   // A write of the stream fails in a cycle of [low, high].
-  function void add_failure(mkc_tb_line_op failed, longint low, longint high, bit definite);
+  function mkc_tb_failure add_failure(mkc_tb_line_op failed, longint low, longint high, bit definite);
     mkc_tb_failure      failure = new();
     mkc_tb_stream_event event_item = new();
     int                 stream = failed.stream;
@@ -849,6 +887,7 @@ class mkc_tb_ref_model;
     event_item.low  = low;
     event_item.high = definite ? high + FAIL_ACCEPT_WINDOW : 64'h7FFF_FFFF_FFFF_FFFF;
     event_item.kind = 0;
+    failure.state_event = event_item;
     add_stream_event(stream, event_item);
     foreach (stream_writes[stream][position]) begin
       mkc_tb_line_op op = stream_writes[stream][position];
@@ -864,6 +903,7 @@ class mkc_tb_ref_model;
       end
     end
     if (cfg.verbose > 0) mkc_tb_note($sformatf("failure of %s in [%0d, %0d]", failed.describe(), low, high));
+    return failure;
   endfunction
 
   function void fabric_ack(int tag, bit commit, longint cycle);
@@ -1056,7 +1096,8 @@ class mkc_tb_ref_model;
   static function bit same_record(mkc_tb_log_record left, mkc_tb_log_record right);
     return left.kind == right.kind && (left.stream == right.stream || left.any_stream || right.any_stream) &&
            left.tag_valid == right.tag_valid &&
-           (!left.tag_valid || left.tag == right.tag && left.line_addr == right.line_addr);
+           (!left.tag_valid || (left.tag == right.tag || left.op_uid >= 0 || right.op_uid >= 0) &&
+            left.line_addr == right.line_addr);
   endfunction
 
   // Records of one type come in event order, and a lost record leaves a gap. Events of one
@@ -1081,9 +1122,13 @@ class mkc_tb_ref_model;
       end
       return;
     end
-    foreach (log_possible[position]) begin
-      if (same_record(log_possible[position], seen)) begin
+    // A record with a known tag goes first, ahead of an unsent op that may have written it.
+    for (int any_tag = 0; any_tag < 2; any_tag++) begin
+      foreach (log_possible[position]) begin
+        mkc_tb_log_record match = log_possible[position];
+        if ((match.op_uid >= 0) != any_tag || !same_record(match, seen)) continue;
         log_possible.delete(position);
+        if (any_tag) unsent_logged(match, seen);
         return;
       end
     end
@@ -1120,8 +1165,289 @@ class mkc_tb_ref_model;
     op.timeout_possible = 1;
     expect_record(request.is_write ? ERR_WR_TIMEOUT : ERR_RD_TIMEOUT, op.stream, 1, request.tag,
                   op.line_addr, low, arrival < 0 || arrival > high, !request.is_write && !op.match_unique);
-    if (request.is_write) add_failure(op, low, (arrival >= 0 && arrival < high) ? arrival : high,
-                                      arrival < 0 || arrival > high);
+    if (request.is_write) void'(add_failure(op, low, (arrival >= 0 && arrival < high) ? arrival : high,
+                                      arrival < 0 || arrival > high));
+  endfunction
+
+  // UNSENT TIMEOUTS
+  // A tracker that has not sent its request is timed from the cycle t1 it became ready, which
+  // the ports do not show. The model takes the earliest t1 (last W beat or AR handshake) and
+  // allows the timeout from t1 + 256 T on while the op is still unsent. It becomes required
+  // only where an upper bound on t1 is known: an early-mode B OKAY is sent no earlier than the
+  // cycle its WLAST line op is in the write buffer.
+  function longint earliest_unsent_fire(int stream, longint from);
+    int     ticks = timeout_at(stream, from);
+    longint best  = (ticks > 0) ? from + 256 * longint'(ticks) : NEVER;
+    foreach (timeout_writes[stream][position]) begin
+      mkc_tb_setting setting   = timeout_writes[stream][position];
+      longint        effective = setting.cycle + 1;
+      if (effective <= from || setting.value == 0) continue;
+      if (effective + 256 * longint'(setting.value) < best) best = effective + 256 * longint'(setting.value);
+    end
+    return best;
+  endfunction
+
+  // A strict read is split no earlier than the cycle its fence cleared.
+  function longint fence_clear_cycle(mkc_tb_line_op op);
+    longint latest = -1;
+    foreach (op.fence[index]) begin
+      mkc_tb_line_op write_op = op.fence[index];
+      longint        cleared  = NEVER;
+      if (write_op.cmp_status == FAB_OK && write_op.cmp_cycle >= 0) cleared = write_op.cmp_cycle + 1;
+      if (write_op.ack_cycle >= 0 && write_op.ack_cycle < cleared) cleared = write_op.ack_cycle;
+      if (write_op.may_drop && write_op.req_cycle < 0) cleared = -1;
+      if (cleared > latest) latest = cleared;
+    end
+    return latest;
+  endfunction
+
+  function bit timeout_changed(int stream, longint from, longint to);
+    foreach (timeout_writes[stream][position]) begin
+      if (timeout_writes[stream][position].cycle >= from && timeout_writes[stream][position].cycle < to) return 1;
+    end
+    return 0;
+  endfunction
+
+  function bit unsent_waiting(mkc_tb_line_op op);
+    return !op.burst.no_fabric && op.req_cycle < 0 && op.ack_cycle < 0 && op.rlast_cycle < 0;
+  endfunction
+
+  // A write request whose data has not arrived is not yet tied to an op.
+  function bit unlinked_write_on(longint line);
+    int tag;
+    if (!line_owner.exists(line)) return 0;
+    tag = line_owner[line];
+    return requests.exists(tag) && requests[tag].is_write && !tag_op.exists(tag);
+  endfunction
+
+  function bit covered_by_other_failure(mkc_tb_line_op op);
+    if (op.burst.no_fabric_maybe || op.must_abort) return 1;
+    foreach (failures[op.stream][position]) begin
+      mkc_tb_failure failure = failures[op.stream][position];
+      if (unsent_failure.exists(op.uid) && unsent_failure[op.uid] == failure) continue;
+      if (failure_covers(failure, op)) return 1;
+    end
+    return 0;
+  endfunction
+
+  function void watch_unsent(mkc_tb_line_op op, longint from);
+    if (op.stream >= MAX_STREAMS || unsent_from.exists(op.uid)) return;
+    unsent_from[op.uid] = from;
+    schedule_unsent(op);
+  endfunction
+
+  function void schedule_unsent(mkc_tb_line_op op);
+    longint due = earliest_unsent_fire(op.stream, unsent_from[op.uid]);
+    int     position = unsent_watch.size();
+    if (!unsent_waiting(op) || unsent_armed.exists(op.uid)) return;
+    unsent_due[op.uid] = due;
+    if (due == NEVER) begin
+      unsent_idle.push_back(op);
+      return;
+    end
+    while (position > 0 && unsent_due[unsent_watch[position - 1].uid] > due) position--;
+    unsent_watch.insert(position, op);
+  endfunction
+
+  // A new S_TIMEOUT value can bring the due cycle of a waiting op forward.
+  function void reschedule_unsent(int stream);
+    mkc_tb_line_op moved[$];
+    for (int position = unsent_watch.size() - 1; position >= 0; position--) begin
+      if (unsent_watch[position].stream != stream) continue;
+      moved.push_back(unsent_watch[position]);
+      unsent_watch.delete(position);
+    end
+    for (int position = unsent_idle.size() - 1; position >= 0; position--) begin
+      if (unsent_idle[position].stream != stream) continue;
+      moved.push_back(unsent_idle[position]);
+      unsent_idle.delete(position);
+    end
+    foreach (moved[position]) schedule_unsent(moved[position]);
+  endfunction
+
+  // Called once per cycle before the fabric and the responses of that cycle are checked.
+  function void step(longint cycle);
+    while (unsent_watch.size() > 0 && unsent_due[unsent_watch[0].uid] <= cycle) begin
+      mkc_tb_line_op op = unsent_watch.pop_front();
+      if (!unsent_waiting(op) || unsent_armed.exists(op.uid)) continue;
+      if (!op.is_write && !op.relaxed) begin
+        longint split_from = fence_clear(op, cycle) ? fence_clear_cycle(op) : cycle + 1;
+        if (split_from > unsent_from[op.uid]) begin
+          unsent_from[op.uid] = split_from;
+          schedule_unsent(op);
+          continue;
+        end
+      end
+      arm_unsent(op, unsent_due[op.uid]);
+    end
+    while (unsent_required.size() > 0 && unsent_deadline[unsent_required[0].uid] <= cycle) begin
+      mkc_tb_line_op op = unsent_required.pop_front();
+      if (!unsent_waiting(op) || !unsent_armed.exists(op.uid) || covered_by_other_failure(op) ||
+          unlinked_write_on(op.line_addr) || timeout_changed(op.stream, unsent_from[op.uid], cycle)) begin
+        continue;
+      end
+      require_unsent(op, cycle);
+    end
+  endfunction
+
+  function void arm_unsent(mkc_tb_line_op op, longint low);
+    mkc_tb_log_record record;
+    unsent_prior[op.uid] = {op.timeout_possible, op.may_drop};
+    unsent_armed[op.uid] = op;
+    op.timeout_possible  = 1;
+    if (op.is_write) op.may_drop = 1;
+    expect_record(op.is_write ? ERR_WR_TIMEOUT : ERR_RD_TIMEOUT, op.stream, 1, 0, op.line_addr, low, 0,
+                  !op.is_write && op.match_shared);
+    record        = log_possible[log_possible.size() - 1];
+    record.op_uid = op.uid;
+    record.tag    = -1;
+    unsent_record[op.uid] = record;
+    if (op.is_write) begin
+      bit failed = op.must_abort;
+      unsent_failure[op.uid] = add_failure(op, low, NEVER, 0);
+      op.must_abort = failed;
+    end
+    if (cfg.verbose > 0) mkc_tb_note($sformatf("%s may time out unsent from cycle %0d", op.describe(), low));
+  endfunction
+
+  // The WLAST op of an early-mode burst answered OKAY was ready by the B cycle.
+  function void note_ready_by(mkc_tb_line_op op, longint cycle);
+    int     ticks = timeout_at(op.stream, cycle);
+    longint deadline;
+    int     position = unsent_required.size();
+    if (ticks == 0 || !unsent_waiting(op) || !unsent_from.exists(op.uid) || unsent_deadline.exists(op.uid)) return;
+    deadline = cycle + 256 * longint'(ticks + 2) + cfg.num_wr_trackers + 3;
+    unsent_deadline[op.uid] = deadline;
+    while (position > 0 && unsent_deadline[unsent_required[position - 1].uid] > deadline) position--;
+    unsent_required.insert(position, op);
+  endfunction
+
+  function void require_unsent(mkc_tb_line_op op, longint cycle);
+    mkc_tb_log_record record = unsent_record[op.uid];
+    mkc_tb_failure    failure;
+    bit               counted = op.stream < cfg.num_streams;
+    foreach (log_possible[position]) begin
+      if (log_possible[position] != record) continue;
+      log_possible.delete(position);
+      log_exact[record.kind].push_back(record);
+      count_possible[record.kind]--;
+      count_exact[record.kind]++;
+      if (counted) begin
+        stream_errors_possible[op.stream]--;
+        stream_errors_exact[op.stream]++;
+      end
+      break;
+    end
+    if (unsent_failure.exists(op.uid)) begin
+      failure = unsent_failure[op.uid];
+      if (!failure.definite || failure.high > cycle) begin
+        failure.definite         = 1;
+        if (failure.high > cycle) failure.high = cycle;
+        failure.state_event.high = failure.high + FAIL_ACCEPT_WINDOW;
+      end
+    end
+    op.must_not_send = 1;
+    if (cfg.verbose > 0) mkc_tb_note($sformatf("%s must have timed out unsent by cycle %0d", op.describe(), cycle));
+  endfunction
+
+  // The op sent its request, so it did not time out before it. A record already popped for it
+  // may belong to another armed op of the line, which then takes this op's expectation.
+  function void unsent_cleared(mkc_tb_line_op op, longint sent_cycle);
+    mkc_tb_log_record record;
+    int               kept = -1;
+    if (!unsent_armed.exists(op.uid)) return;
+    record = unsent_record[op.uid];
+    foreach (log_possible[position]) if (log_possible[position] == record) kept = position;
+    if (kept < 0) begin
+      foreach (log_possible[position]) begin
+        mkc_tb_log_record other = log_possible[position];
+        if (kept < 0 && other.op_uid >= 0 && other.op_uid != op.uid && same_unsent(other, record)) begin
+          kept = position;
+        end
+      end
+    end
+    if (kept < 0) begin
+      mkc_tb_error($sformatf("%s sent its request in cycle %0d after its timeout record was logged",
+                             op.describe(), sent_cycle));
+    end else begin
+      mkc_tb_log_record removed = log_possible[kept];
+      log_possible.delete(kept);
+      count_possible[removed.kind]--;
+      count_stream_possible(removed, -1);
+      if (removed != record) begin
+        unsent_record[removed.op_uid] = record;
+        record.op_uid = removed.op_uid;
+      end else if (unsent_failure.exists(op.uid) && !unsent_failure[op.uid].definite) begin
+        drop_failure(op.stream, unsent_failure[op.uid]);
+      end
+    end
+    op.timeout_possible = unsent_prior[op.uid][1];
+    unsent_armed.delete(op.uid);
+    unsent_record.delete(op.uid);
+    unsent_failure.delete(op.uid);
+  endfunction
+
+  static function bit same_unsent(mkc_tb_log_record left, mkc_tb_log_record right);
+    return left.kind == right.kind && left.line_addr == right.line_addr &&
+           (left.stream == right.stream || left.any_stream || right.any_stream);
+  endfunction
+
+  function void count_stream_possible(mkc_tb_log_record record, int change);
+    if (record.any_stream) begin
+      for (int other = 0; other < cfg.num_streams && other < MAX_STREAMS; other++) stream_errors_possible[other] += change;
+    end else if (record.stream < cfg.num_streams) begin
+      stream_errors_possible[record.stream] += change;
+    end
+  endfunction
+
+  // A read request on the line went to one of several waiting reads, so the one still waiting
+  // may be of another stream.
+  function void widen_stream(mkc_tb_log_record record);
+    bit waiting = 0;
+    foreach (log_possible[position]) if (log_possible[position] == record) waiting = 1;
+    if (!waiting || record.any_stream) return;
+    count_stream_possible(record, -1);
+    record.any_stream = 1;
+    count_stream_possible(record, 1);
+  endfunction
+
+  function void drop_failure(int stream, mkc_tb_failure failure);
+    foreach (failures[stream][position]) begin
+      if (failures[stream][position] != failure) continue;
+      failures[stream].delete(position);
+      break;
+    end
+    foreach (stream_events[stream][position]) begin
+      if (stream_events[stream][position] != failure.state_event) continue;
+      stream_events[stream].delete(position);
+      break;
+    end
+  endfunction
+
+  // A timeout record taken by an armed op. The failure window closes when no other armed op of
+  // the line could have written it.
+  function void unsent_logged(mkc_tb_log_record match, mkc_tb_log_record seen);
+    mkc_tb_line_op op;
+    int            low  = (match.kind == int'(ERR_WR_TIMEOUT)) ? 0 : cfg.num_wr_trackers;
+    int            high = (match.kind == int'(ERR_WR_TIMEOUT)) ? cfg.num_wr_trackers :
+                          cfg.num_wr_trackers + cfg.num_rd_trackers;
+    if (seen.tag < low || seen.tag >= high) begin
+      mkc_tb_error($sformatf("timeout record %s carries a tag outside its trackers", seen.describe()));
+    end
+    if (!unsent_armed.exists(match.op_uid)) return;
+    op = unsent_armed[match.op_uid];
+    foreach (log_possible[position]) begin
+      mkc_tb_log_record other = log_possible[position];
+      if (other.op_uid >= 0 && same_unsent(other, match)) return;
+    end
+    if (!op.is_write || !unsent_failure.exists(op.uid)) return;
+    begin
+      mkc_tb_failure failure = unsent_failure[op.uid];
+      if (failure.high > mkc_tb_cycle) failure.high = mkc_tb_cycle;
+      failure.definite         = 1;
+      failure.state_event.high = failure.high + FAIL_ACCEPT_WINDOW;
+    end
+    op.must_not_send = 1;
   endfunction
 
   // A late-mode burst whose write never gets its completion never gets its B either.

@@ -320,6 +320,8 @@ module tb_iocu
       last_progress = cycle;
     end
 
+    ref_model.step(cycle);
+
     // fabric
     home.in_reset       = 0;
     home.txreq_rd_valid = fab_txreq_rd_valid;
