@@ -61,6 +61,18 @@ The three invariants each have a scoreboard:
 * Every accepted AW gets exactly one B and every accepted AR exactly ARLEN+1 R
   beats, and nothing is answered that was not accepted.
 
+A timeout of a tracker that has not sent its request is checked as a window,
+because the ports do not show the cycle t1 in which the tracker became ready.
+The model takes the handshake of the op's last W beat, or of its AR (for a
+strict read, the cycle its fence cleared), as the earliest t1. From 256·T
+cycles later, and while the op has sent nothing, it allows the timeout record
+with any tag of the right kind, the failure of a write with its aborts and a
+late-mode B SLVERR, and SLVERR beats of a read. A request sent later withdraws
+all of this. The timeout is required only where t1 has a known upper bound.
+The WLAST line op of an early-mode burst answered OKAY was ready by its B, so
+if it is still unsent when the specification's upper bound counted from that B
+has passed, its record and its failure become definite.
+
 Every run starts from random initial state (``--x-initial unique
 --x-assign unique`` at build time and ``+verilator+rand+reset+2`` at run time)
 and uses a fixed seed from ``dv/tests.list``. A run passes when it prints

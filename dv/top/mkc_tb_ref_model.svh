@@ -1366,7 +1366,10 @@ class mkc_tb_ref_model;
         end
       end
     end
-    if (kept < 0) begin
+    if (kept < 0 && unsent_deadline.exists(op.uid) && sent_cycle >= unsent_deadline[op.uid]) begin
+      mkc_tb_error($sformatf("%s sent its request in cycle %0d, it must have timed out by cycle %0d",
+                             op.describe(), sent_cycle, unsent_deadline[op.uid]));
+    end else if (kept < 0) begin
       mkc_tb_error($sformatf("%s sent its request in cycle %0d after its timeout record was logged",
                              op.describe(), sent_cycle));
     end else begin
