@@ -356,6 +356,12 @@ task automatic test_reenable_fence();
   traffic.ar_queue.push_back(fenced);
   wait_quiet();
   if (dropped.ops[0].req_cycle >= 0) mkc_tb_error("write D reached the fabric after its stream failed");
+  // D is dropped before the AR, so it holds no fence and the read goes at home latency. A
+  // timeout of stream 0 (64 ticks) must not be what lets it out.
+  if (fenced.resp_cycle < 0 || fenced.resp_cycle > fenced.addr_cycle + 400) begin
+    mkc_tb_error($sformatf("strict read accepted in cycle %0d answered in cycle %0d, more than 400 cycles later",
+                           fenced.addr_cycle, fenced.resp_cycle));
+  end
   mkc_tb_note($sformatf("failure %0d, strict read accepted %0d and answered %0d", failure_cycle,
                         fenced.addr_cycle, fenced.resp_cycle));
 endtask
