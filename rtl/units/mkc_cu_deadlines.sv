@@ -59,9 +59,23 @@ module mkc_cu_deadlines
   assign ready_timeout = timeout_i[stream_i[ready_tag_q][STREAM_IDX_W-1:0]];
 
   // SEND ARMING
-  assign send_tag     = req_sent_i.tag[PTR_W-1:0];
+  // Also taken one cycle late. The sent event comes straight from the request pick, and
+  // the stream and timeout lookups behind it do not fit in the same cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_send <= 1'b0;
+    end else begin
+      first_send <= req_sent_i.valid & ~req_sent_i.resend;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (req_sent_i.valid) begin
+      send_tag <= req_sent_i.tag[PTR_W-1:0];
+    end
+  end
+
   assign send_timeout = timeout_i[stream_i[send_tag][STREAM_IDX_W-1:0]];
-  assign first_send   = req_sent_i.valid & ~req_sent_i.resend;
 
   // A send in the cycle of a ready arm for the same tag writes the same value, and goes last.
   always_ff @(posedge clk or negedge rst_n) begin
