@@ -107,6 +107,7 @@ task automatic run_test();
     "unsplit_at_failure":   test_unsplit_at_failure();
     "log_balance":       test_log_balance(0);
     "log_events":        test_log_balance(1);
+    "log_overflow_saturate": test_log_overflow_saturate();
     "stream_idle":       test_stream_idle();
     default: mkc_tb_error($sformatf("unknown test %s", cfg.test));
   endcase

@@ -185,3 +185,49 @@ task automatic test_stream_idle();
   mkc_tb_note($sformatf("%0d busy reads of used streams", idle_checks_busy));
   if (idle_checks_busy == 0) mkc_tb_error("no used stream ever read busy");
 endtask
+
+// LOG OVERFLOW SATURATION
+// LOG_OVERFLOW is 32 bits and saturates. Reaching the top by traffic would take billions of
+// lost records, so the count is preset close to it through a force on the containment
+// register, and the log is then left unpopped while errors keep coming.
+localparam logic [31:0] OVERFLOW_PRESET = 32'hFFFF_FFF0;
+
+task automatic test_log_overflow_saturate();
+  logic [31:0] value;
+  bit          slverr;
+  longint      counted = 0;
+  longint      expected;
+  int          in_log;
+  start_up();
+  force u_dut.u_containment.overflow_q = OVERFLOW_PRESET;
+  wait_cycles(2);
+  release u_dut.u_containment.overflow_q;
+  apb_read(int'(REG_LOG_OVERFLOW), value, slverr);
+  if (value != OVERFLOW_PRESET) begin
+    mkc_tb_error($sformatf("LOG_OVERFLOW 0x%08h after the preset, expected 0x%08h", value, OVERFLOW_PRESET));
+  end
+
+  cfg.read_percent             = 50;
+  cfg.rd_error_permille        = 60;
+  cfg.rd_poison_permille       = 60;
+  traffic.out_of_range_percent = 5;
+  traffic.use_streams(NUM_STREAMS < 4 ? NUM_STREAMS : 4);
+  start_random(cfg.num_bursts / 2);
+  wait_quiet();
+  wait_cycles(64);
+
+  for (int kind = 0; kind < NUM_ERR_TYPES; kind++) begin
+    apb_read(int'(REG_COUNTER_BASE) + 4 * kind, value, slverr);
+    counted += value;
+  end
+  apb_read(int'(REG_LOG_STATUS), value, slverr);
+  in_log = int'(value[15:8]);
+  expected = longint'(OVERFLOW_PRESET) + counted - in_log;
+  if (expected > 64'hFFFF_FFFF) expected = 64'hFFFF_FFFF;
+  apb_read(int'(REG_LOG_OVERFLOW), value, slverr);
+  mkc_tb_note($sformatf("log: %0d counted, %0d in the log, LOG_OVERFLOW 0x%08h", counted, in_log, value));
+  if (counted - in_log < 16) mkc_tb_error("too few records lost to reach saturation");
+  if (longint'(value) != expected) begin
+    mkc_tb_error($sformatf("LOG_OVERFLOW 0x%08h, expected 0x%08h", value, expected));
+  end
+endtask
