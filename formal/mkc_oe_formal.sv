@@ -37,6 +37,7 @@ module mkc_oe_formal
   localparam int unsigned NS      = NUM_STREAMS;
   localparam int unsigned NE      = NW + NR;
   localparam int unsigned COUNT_W = $clog2(NW + 1) + 1;
+  localparam bit          ROW_CHECKS = AGE_CHECKS | FENCE_CHECKS;
 
   // DUT
   mkc_burst_release_t oe_fe_rburst_release;
@@ -211,6 +212,33 @@ module mkc_oe_formal
         same_stream[i][k] = (write_stream_q[k] == write_stream_q[i]);
       end
       expected_row[i] = write_live_q & write_older_q[i] & same_stream[i] & ~acked;
+    end
+  end
+
+  // Every live, unacknowledged write of the stream younger than the broadcast write.
+  logic [NW-1:0] expected_abort;
+
+  always_comb begin
+    for (int unsigned j = 0; j < NW; j++) begin
+      expected_abort[j] = cu_all_abort.valid & write_live_q[j] & ~acked[j]
+                        & write_older_q[j][cu_all_abort.tag]
+                        & (write_stream_q[j] == cu_all_abort.stream);
+    end
+  end
+
+  // DEAD WRITES
+  // Dead from the broadcast that aborts the write or carries its own failure until its
+  // retire. The current-cycle view counts this cycle's broadcast.
+  logic [NW-1:0] write_dead_q;
+  logic [NW-1:0] write_dead_now;
+
+  assign write_dead_now = write_dead_q | ((expected_abort | broadcast_onehot) & write_live_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_dead_q <= '0;
+    end else begin
+      write_dead_q <= write_dead_now & ~write_retire;
     end
   end
 
@@ -430,6 +458,17 @@ module mkc_oe_formal
     end
   end
 
+  // a strict write committing past a dead write that still sits in its row
+  logic commit_past_dead;
+
+  always_comb begin
+    commit_past_dead = 1'b0;
+    for (int unsigned j = 0; j < NW; j++) begin
+      commit_past_dead |= u_dut.pick_onehot[j] & ~u_dut.u_commit_select.choose_abort
+                        & ~write_relaxed_q[j] & (|(u_dut.u_age_matrix.row_q[j] & write_dead_q));
+    end
+  end
+
   always_comb begin
     alloc_meets_retire        = 1'b0;
     snapshot_meets_completion = 1'b0;
@@ -452,11 +491,38 @@ module mkc_oe_formal
       cover (wt_oe_drop_retire.valid);
       cover (oe_wt_abort_vec != '0);
       cover (commit_meets_failure);
+      cover (commit_past_dead);
       cover (broadcast_meets_failure);
       cover (snapshot_meets_completion);
       cover (oe_fe_rburst_release.valid && oe_fe_rburst_release.err);
       cover ((blocked_last_q & ~oe_wt_blocked & write_live_q) != '0);
       cover (write_alloc && read_alloc && (fe_all_wr_alloc.line_addr == fe_all_rd_alloc.line_addr));
+    end
+  end
+
+  // AGE ROWS AND DEAD WRITES
+  // The fence proof needs these too, since a dead write must belong to the aborted stream.
+  if (ROW_CHECKS) begin : g_rows
+    always_comb begin
+      if (rst_n) begin
+        for (int unsigned i = 0; i < NW; i++) begin
+          if (write_live_q[i]) begin
+            assert ((u_dut.u_age_matrix.row_q[i] & ~write_live_q) == '0);     // free write
+            assert ((u_dut.u_age_matrix.row_q[i] & ~write_older_q[i]) == '0); // younger write
+            assert ((u_dut.u_age_matrix.row_q[i] & ~same_stream[i]) == '0);
+            assert ((u_dut.u_age_matrix.row_q[i] & acked) == '0);
+            assert ((expected_row[i] & ~u_dut.u_age_matrix.row_q[i]) == '0);
+          end
+        end
+
+        assert (oe_wt_abort_vec == expected_abort);
+
+        assert (u_dut.wr_dead_q == write_dead_q);
+        assert (u_dut.wr_dead == write_dead_now);
+        assert ((write_dead_q & ~write_live_q) == '0);
+        assert ((write_live_q & (write_aborted_q | write_broadcast_q) & ~write_dead_q) == '0);
+        assert ((write_dead_q & ~(write_aborted_q | write_broadcast_q | write_failed_q)) == '0);
+      end
     end
   end
 
@@ -467,7 +533,6 @@ module mkc_oe_formal
     logic [NW-1:0] commit_legal_q;
     logic [NW-1:0] abort_legal_q;
     logic          credit_q;
-    logic [NW-1:0] expected_abort;
 
     // Legal candidates rebuilt from the model, compared with the acknowledge a cycle later.
     always_comb begin
@@ -476,7 +541,7 @@ module mkc_oe_formal
                         & ~hold_all[write_stream_q[i]];
         commit_legal[i] = wt_oe_cmp_ok_vec[i] & write_live_q[i] & ~acked[i]
                         & ~hold_all[write_stream_q[i]]
-                        & (write_relaxed_q[i] | (expected_row[i] == '0));
+                        & (write_relaxed_q[i] | ((expected_row[i] & ~write_dead_q) == '0));
       end
     end
 
@@ -493,25 +558,7 @@ module mkc_oe_formal
     end
 
     always_comb begin
-      for (int unsigned j = 0; j < NW; j++) begin
-        expected_abort[j] = cu_all_abort.valid & write_live_q[j] & ~acked[j]
-                          & write_older_q[j][cu_all_abort.tag]
-                          & (write_stream_q[j] == cu_all_abort.stream);
-      end
-    end
-
-    always_comb begin
       if (rst_n) begin
-        for (int unsigned i = 0; i < NW; i++) begin
-          if (write_live_q[i]) begin
-            assert ((u_dut.u_age_matrix.row_q[i] & ~write_live_q) == '0);     // free write
-            assert ((u_dut.u_age_matrix.row_q[i] & ~write_older_q[i]) == '0); // younger write
-            assert ((u_dut.u_age_matrix.row_q[i] & ~same_stream[i]) == '0);
-            assert ((u_dut.u_age_matrix.row_q[i] & acked) == '0);
-            assert ((expected_row[i] & ~u_dut.u_age_matrix.row_q[i]) == '0);
-          end
-        end
-
         if (oe_all_ack_q.valid) begin
           assert (credit_q);
           if (oe_all_ack_q.commit) begin
@@ -520,8 +567,6 @@ module mkc_oe_formal
             assert (abort_legal_q[oe_all_ack_q.tag]);
           end
         end
-
-        assert (oe_wt_abort_vec == expected_abort);
 
         // Nothing commits behind a failure. A doomed write is either marked or still waits
         // behind a failed write whose broadcast has not gone.
@@ -541,25 +586,67 @@ module mkc_oe_formal
   if (FENCE_CHECKS) begin : g_fence
     logic [FENCE_DEPTH-1:0] fence_valid;
     logic [FENCE_DEPTH-1:0] fence_insert;
+    logic [FENCE_DEPTH-1:0] fence_take;
+    logic [FENCE_DEPTH-1:0] fence_unfenced;
+    logic [FENCE_DEPTH-1:0] fence_err;
+    logic [FENCE_DEPTH-1:0] fence_mark;
     logic [NW-1:0]          fence_snapshot_q [FENCE_DEPTH];  // writes live at the snapshot
     logic [NW-1:0]          fence_bits [FENCE_DEPTH];
     mkc_stream_t            fence_stream [FENCE_DEPTH];
+    mkc_stream_t            insert_stream;
+    logic                   insert_unfenced;
+    logic [NW-1:0]          expected_snapshot;
     logic [NW-1:0]          fence_last_q [FENCE_DEPTH];
     logic [FENCE_DEPTH-1:0] fence_valid_last_q;
+    logic [FENCE_DEPTH-1:0] fence_failed_q;     // a write of its stream failed while it waited
+    logic [FENCE_DEPTH-1:0] stream_failing;
+    logic [FENCE_DEPTH-1:0] stream_failure_open; // a failure of its stream awaits its broadcast
+    logic                   insert_failing;
     logic [NW-1:0]          cmp_ok_last_q;
     logic [NW-1:0]          retire_last_q;
+    logic [NW-1:0]          dead_last_q;
 
-    assign fence_valid  = u_dut.u_fence.u_fence_queue.valid_q;
-    assign fence_insert = u_dut.u_fence.u_fence_queue.insert_onehot;
-    assign fence_bits   = u_dut.u_fence.u_fence_queue.fence_q;
-    assign fence_stream = u_dut.u_fence.u_fence_queue.stream_q;
+    assign fence_valid     = u_dut.u_fence.u_fence_queue.valid_q;
+    assign fence_insert    = u_dut.u_fence.u_fence_queue.insert_onehot;
+    assign fence_take      = u_dut.u_fence.u_fence_queue.take_onehot;
+    assign fence_unfenced  = u_dut.u_fence.u_fence_queue.unfenced_q;
+    assign fence_err       = u_dut.u_fence.u_fence_queue.err_q;
+    assign fence_mark      = u_dut.u_fence.u_fence_queue.mark;
+    assign fence_bits      = u_dut.u_fence.u_fence_queue.fence_q;
+    assign fence_stream    = u_dut.u_fence.u_fence_queue.stream_q;
+    assign insert_stream   = u_dut.u_fence.u_fence_queue.insert_stream;
+    assign insert_unfenced = u_dut.u_fence.u_fence_queue.insert_unfenced;
+
+    // Writes a new fence must wait for: live writes of its stream that neither retire nor
+    // hold an OK completion and are not dead, this cycle's broadcast included.
+    always_comb begin
+      insert_failing = 1'b0;
+      for (int unsigned j = 0; j < NW; j++) begin
+        expected_snapshot[j] = write_live_q[j] & ~write_retire[j] & ~wt_oe_cmp_ok_vec[j]
+                             & ~write_dead_now[j] & (write_stream_q[j] == insert_stream)
+                             & ~insert_unfenced;
+        insert_failing |= write_live_q[j] & failing[j] & (write_stream_q[j] == insert_stream);
+      end
+      for (int unsigned e = 0; e < FENCE_DEPTH; e++) begin
+        stream_failing[e]      = 1'b0;
+        stream_failure_open[e] = 1'b0;
+        for (int unsigned j = 0; j < NW; j++) begin
+          stream_failing[e]      |= write_live_q[j] & failing[j]
+                                  & (write_stream_q[j] == fence_stream[e]);
+          stream_failure_open[e] |= write_live_q[j] & write_failed_q[j] & ~write_broadcast_q[j]
+                                  & (write_stream_q[j] == fence_stream[e]);
+        end
+      end
+    end
 
     always_ff @(posedge clk) begin
       for (int unsigned e = 0; e < FENCE_DEPTH; e++) begin
         if (fence_insert[e]) begin
           fence_snapshot_q[e] <= write_live_q & ~write_retire;
+          fence_failed_q[e]   <= insert_failing;
         end else begin
           fence_snapshot_q[e] <= fence_snapshot_q[e] & ~write_retire;
+          fence_failed_q[e]   <= fence_failed_q[e] | stream_failing[e];
         end
       end
     end
@@ -569,10 +656,12 @@ module mkc_oe_formal
         fence_valid_last_q <= '0;
         cmp_ok_last_q      <= '0;
         retire_last_q      <= '0;
+        dead_last_q        <= '0;
       end else begin
         fence_valid_last_q <= fence_valid;
         cmp_ok_last_q      <= wt_oe_cmp_ok_vec;
         retire_last_q      <= write_retire;
+        dead_last_q        <= write_dead_now;
       end
     end
 
@@ -582,10 +671,16 @@ module mkc_oe_formal
 
     always_comb begin
       if (rst_n) begin
+        if (fence_insert != '0) begin
+          assert (u_dut.u_fence.u_fence_queue.snapshot == expected_snapshot);
+        end
+
         for (int unsigned e = 0; e < FENCE_DEPTH; e++) begin
           if (fence_valid[e]) begin
             assert ((fence_bits[e] & ~write_live_q) == '0);         // free write
             assert ((fence_bits[e] & ~fence_snapshot_q[e]) == '0);  // younger write
+            assert ((fence_bits[e] & write_dead_q) == '0);
+            assert (!fence_unfenced[e] || (fence_bits[e] == '0));
             for (int unsigned j = 0; j < NW; j++) begin
               if (fence_bits[e][j]) begin
                 assert (write_stream_q[j] == fence_stream[e]);
@@ -593,11 +688,50 @@ module mkc_oe_formal
             end
           end
 
-          // An error completion never clears a bit: only an OK completion or a retire does.
+          // An error completion never clears a bit: only an OK completion, a retire or a
+          // death does, and a death leaves the entry marked.
           if (fence_valid[e] && fence_valid_last_q[e]) begin
-            assert ((fence_last_q[e] & ~fence_bits[e] & ~(cmp_ok_last_q | retire_last_q)) == '0);
+            assert ((fence_last_q[e] & ~fence_bits[e]
+                     & ~(cmp_ok_last_q | retire_last_q | dead_last_q)) == '0);
+            if ((fence_last_q[e] & ~fence_bits[e] & ~(cmp_ok_last_q | retire_last_q)) != '0) begin
+              assert (fence_err[e]);
+            end
+          end
+
+          // A failure of the stream is broadcast before the entry can leave, which marks it.
+          if (fence_valid[e] && !fence_unfenced[e] && fence_failed_q[e] && !fence_err[e]) begin
+            assert (stream_failure_open[e]);
+          end
+
+          // Released without err only with every write passed and no failure seen.
+          if (fence_take[e] && !fence_unfenced[e] && !fence_err[e] && !fence_mark[e]) begin
+            assert (fence_bits[e] == '0);
+            assert (!hold_all[fence_stream[e]]);
+            assert (!fence_failed_q[e]);
           end
         end
+      end
+    end
+
+    // a bit cleared by its write's death, and an entry leaving after a failure of its stream
+    logic clear_by_death;
+    logic take_after_failure;
+
+    always_comb begin
+      clear_by_death     = 1'b0;
+      take_after_failure = 1'b0;
+      for (int unsigned e = 0; e < FENCE_DEPTH; e++) begin
+        clear_by_death     |= fence_valid[e] & fence_valid_last_q[e]
+                            & (|(fence_last_q[e] & ~fence_bits[e]
+                                 & ~(cmp_ok_last_q | retire_last_q)));
+        take_after_failure |= fence_take[e] & ~fence_unfenced[e] & fence_failed_q[e];
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        cover (clear_by_death);
+        cover (take_after_failure);
       end
     end
   end
