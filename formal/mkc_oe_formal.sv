@@ -602,6 +602,11 @@ module mkc_oe_formal
     logic [FENCE_DEPTH-1:0] stream_failing;
     logic [FENCE_DEPTH-1:0] stream_failure_open; // a failure of its stream awaits its broadcast
     logic                   insert_failing;
+    logic [NR-1:0]          strict_failed_q;      // the same, for strict FIFO slots
+    logic [NR-1:0]          strict_occupied;
+    logic [NR-1:0]          strict_failing;
+    logic [NR-1:0]          strict_failure_open;
+    logic                   push_failing;
     logic [NW-1:0]          cmp_ok_last_q;
     logic [NW-1:0]          retire_last_q;
     logic [NW-1:0]          dead_last_q;
@@ -627,6 +632,24 @@ module mkc_oe_formal
                              & ~insert_unfenced;
         insert_failing |= write_live_q[j] & failing[j] & (write_stream_q[j] == insert_stream);
       end
+      push_failing = 1'b0;
+      for (int unsigned j = 0; j < NW; j++) begin
+        push_failing |= write_live_q[j] & failing[j]
+                      & (write_stream_q[j] == u_dut.u_fence.rburst_stream);
+      end
+      for (int unsigned k = 0; k < NR; k++) begin
+        strict_occupied[k]     = 32'((k + NR - 32'(u_dut.u_fence.head_q)) % NR)
+                               < (32'(u_dut.u_fence.ready_count_q)
+                                  + 32'(u_dut.u_fence.waiting_count_q));
+        strict_failing[k]      = 1'b0;
+        strict_failure_open[k] = 1'b0;
+        for (int unsigned j = 0; j < NW; j++) begin
+          strict_failing[k]      |= write_live_q[j] & failing[j]
+                                  & (write_stream_q[j] == u_dut.u_fence.strict_stream_q[k]);
+          strict_failure_open[k] |= write_live_q[j] & write_failed_q[j] & ~write_broadcast_q[j]
+                                  & (write_stream_q[j] == u_dut.u_fence.strict_stream_q[k]);
+        end
+      end
       for (int unsigned e = 0; e < FENCE_DEPTH; e++) begin
         stream_failing[e]      = 1'b0;
         stream_failure_open[e] = 1'b0;
@@ -643,10 +666,20 @@ module mkc_oe_formal
       for (int unsigned e = 0; e < FENCE_DEPTH; e++) begin
         if (fence_insert[e]) begin
           fence_snapshot_q[e] <= write_live_q & ~write_retire;
-          fence_failed_q[e]   <= insert_failing;
+          fence_failed_q[e]   <= insert_failing | strict_failed_q[u_dut.u_fence.head_q];
         end else begin
           fence_snapshot_q[e] <= fence_snapshot_q[e] & ~write_retire;
           fence_failed_q[e]   <= fence_failed_q[e] | stream_failing[e];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int unsigned k = 0; k < NR; k++) begin
+        if (u_dut.u_fence.strict_push && (32'(u_dut.u_fence.tail_q) == k)) begin
+          strict_failed_q[k] <= push_failing;
+        end else begin
+          strict_failed_q[k] <= strict_failed_q[k] | strict_failing[k];
         end
       end
     end
@@ -708,6 +741,22 @@ module mkc_oe_formal
             assert (fence_bits[e] == '0);
             assert (!hold_all[fence_stream[e]]);
             assert (!fence_failed_q[e]);
+          end
+        end
+      end
+    end
+
+    // A strict burst still waiting for its write bursts is marked the same way.
+    always_comb begin
+      if (rst_n) begin
+        assert (32'(u_dut.u_fence.reached_q) == (32'(u_dut.u_fence.head_q)
+                                                + 32'(u_dut.u_fence.ready_count_q)) % NR);
+        assert (32'(u_dut.u_fence.tail_q) == (32'(u_dut.u_fence.reached_q)
+                                             + 32'(u_dut.u_fence.waiting_count_q)) % NR);
+        for (int unsigned k = 0; k < NR; k++) begin
+          if (strict_occupied[k] && !u_dut.u_fence.strict_unfenced_q[k] && strict_failed_q[k]
+              && !u_dut.u_fence.strict_err_q[k]) begin
+            assert (strict_failure_open[k]);
           end
         end
       end
