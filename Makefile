@@ -5,9 +5,9 @@ TOP     := mkc_iocu
 RTL_F   := rtl/mkc_iocu.f
 CONFIGS := default small large mixed
 WAIVERS := rtl/lint/verilator_waivers.vlt
-# Verible layout check of every RTL file, off until the whole tree has been formatted.
+# Verible layout check of every RTL file; FORMAT_CHECK=0 skips it.
 FORMAT_FLAGS := .verible-format.flags
-FORMAT_CHECK ?= 0
+FORMAT_CHECK ?= 1
 
 .PHONY: all lint test elab model formal mutants synth clean
 

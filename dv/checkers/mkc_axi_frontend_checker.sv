@@ -70,9 +70,9 @@ module mkc_axi_frontend_checker
   input logic                   release_ready
 );
 
-  localparam int unsigned ROWS        = LINE_BYTES / STRB_W;
-  localparam int unsigned SHADOW      = 256;
-  localparam int unsigned SHADOW_W    = $clog2(SHADOW);
+  localparam int unsigned ROWS = LINE_BYTES / STRB_W;
+  localparam int unsigned SHADOW = 256;
+  localparam int unsigned SHADOW_W = $clog2(SHADOW);
 
   function automatic logic stream_normal(mkc_stream_t stream);
     for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
@@ -85,35 +85,47 @@ module mkc_axi_frontend_checker
 
   // AXI SOURCE RULES
   // These check the master, so a failure here points at the testbench.
-  axi_aw_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    axi_awvalid && !axi_awready |=> axi_awvalid && $stable({axi_awid, axi_awaddr, axi_awlen,
-                                                            axi_awsize, axi_awburst, axi_awuser}));
-  axi_w_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    axi_wvalid && !axi_wready |=> axi_wvalid && $stable({axi_wdata, axi_wstrb, axi_wlast, axi_wuser}));
-  axi_ar_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    axi_arvalid && !axi_arready |=> axi_arvalid && $stable({axi_araddr, axi_arid, axi_arlen,
-                                                            axi_arsize, axi_arburst, axi_aruser}));
+  axi_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_awvalid && !axi_awready |=> axi_awvalid && $stable(
+      {axi_awid, axi_awaddr, axi_awlen, axi_awsize, axi_awburst, axi_awuser}
+  ));
+  axi_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_wvalid && !axi_wready |=> axi_wvalid && $stable(
+      {axi_wdata, axi_wstrb, axi_wlast, axi_wuser}
+  ));
+  axi_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_arvalid && !axi_arready |=> axi_arvalid && $stable(
+      {axi_araddr, axi_arid, axi_arlen, axi_arsize, axi_arburst, axi_aruser}
+  ));
 
   // RESET
-  ready_low_in_reset: assert property (@(posedge clk)
-    !rst_n |-> !axi_awready && !axi_wready && !axi_arready);
-  valid_low_in_reset: assert property (@(posedge clk)
+  ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !axi_awready && !axi_wready && !axi_arready);
+  valid_low_in_reset :
+  assert property (@(posedge clk)
     !rst_n |-> !fe_all_wburst_alloc.valid && !fe_all_wr_alloc.valid && !fe_wt_wline.valid
             && !fe_all_rburst_alloc.valid && !fe_all_rd_alloc.valid && !fe_fp_wbuf_valid_q);
-  ready_after_reset: assert property (@(posedge clk)
-    $rose(rst_n) |=> axi_awready && axi_arready);
+  ready_after_reset :
+  assert property (@(posedge clk) $rose(rst_n) |=> axi_awready && axi_arready);
 
   // OFFERED ENTRIES AND TAGS
-  wburst_takes_offer: assert property (@(posedge clk) disable iff (!rst_n)
+  wburst_takes_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fe_all_wburst_alloc.valid |-> wt_fe_burst_free_valid
                                   && fe_all_wburst_alloc.burst == wt_fe_burst_free_idx);
-  wr_tag_takes_offer: assert property (@(posedge clk) disable iff (!rst_n)
+  wr_tag_takes_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fe_all_wr_alloc.valid && fe_all_wr_alloc.has_tag |-> wt_fe_tag_free_valid
                                                         && fe_all_wr_alloc.tag == wt_fe_tag_free_idx);
-  rburst_takes_offer: assert property (@(posedge clk) disable iff (!rst_n)
+  rburst_takes_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fe_all_rburst_alloc.valid |-> rt_fe_burst_free_valid
                                   && fe_all_rburst_alloc.burst == rt_fe_burst_free_idx);
-  rd_tag_takes_offer: assert property (@(posedge clk) disable iff (!rst_n)
+  rd_tag_takes_offer :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fe_all_rd_alloc.valid && fe_all_rd_alloc.has_tag |-> rt_fe_tag_free_valid
                                                         && fe_all_rd_alloc.tag == rt_fe_tag_free_idx);
 
@@ -156,23 +168,35 @@ module mkc_axi_frontend_checker
         end
       end
       if (fe_all_wburst_alloc.valid) begin
-        wburst_after_handshake: assert (aw_waiting.size() != 0)
-          else $error("write burst passed on without an AW handshake");
+        wburst_after_handshake :
+        assert (aw_waiting.size() != 0)
+        else $error("write burst passed on without an AW handshake");
         if (aw_waiting.size() != 0) begin
-          wburst_err_rule: assert (fe_all_wburst_alloc.err == aw_waiting[0].err)
-            else $error("write burst err %0b, expected %0b from its handshake",
-                        fe_all_wburst_alloc.err, aw_waiting[0].err);
-          wburst_b_mode: assert (fe_all_wburst_alloc.b_late == aw_waiting[0].b_late)
-            else $error("write burst B mode %0b, S_CTRL held %0b at its handshake",
-                        fe_all_wburst_alloc.b_late, aw_waiting[0].b_late);
+          wburst_err_rule :
+          assert (fe_all_wburst_alloc.err == aw_waiting[0].err)
+          else
+            $error(
+                "write burst err %0b, expected %0b from its handshake",
+                fe_all_wburst_alloc.err,
+                aw_waiting[0].err
+            );
+          wburst_b_mode :
+          assert (fe_all_wburst_alloc.b_late == aw_waiting[0].b_late)
+          else
+            $error(
+                "write burst B mode %0b, S_CTRL held %0b at its handshake",
+                fe_all_wburst_alloc.b_late,
+                aw_waiting[0].b_late
+            );
           void'(aw_waiting.pop_front());
         end
       end
       // The fence count of the ordering engine covers the AWs passed on, so an AR carries the
       // number of AWs of its stream handshaken before it or in its cycle that are still held.
       if (fe_all_rburst_alloc.valid) begin
-        rburst_after_handshake: assert (ar_waiting.size() != 0)
-          else $error("read burst passed on without an AR handshake");
+        rburst_after_handshake :
+        assert (ar_waiting.size() != 0)
+        else $error("read burst passed on without an AR handshake");
       end
       if (fe_all_rburst_alloc.valid && ar_waiting.size() != 0) begin
         int unsigned ahead;
@@ -182,62 +206,101 @@ module mkc_axi_frontend_checker
             ahead++;
           end
         end
-        rburst_aw_ahead: assert (int'(fe_all_rburst_alloc.aw_ahead) == ahead)
-          else $error("AR passed on with %0d AWs of its stream ahead, %0d are still held",
-                      fe_all_rburst_alloc.aw_ahead, ahead);
-        rburst_err_rule: assert (fe_all_rburst_alloc.err == ar_waiting[0].err)
-          else $error("read burst err %0b, expected %0b from its handshake",
-                      fe_all_rburst_alloc.err, ar_waiting[0].err);
-        rburst_b_mode_clear: assert (!fe_all_rburst_alloc.b_late)
-          else $error("read burst passed on with a B mode");
+        rburst_aw_ahead :
+        assert (int'(fe_all_rburst_alloc.aw_ahead) == ahead)
+        else
+          $error(
+              "AR passed on with %0d AWs of its stream ahead, %0d are still held",
+              fe_all_rburst_alloc.aw_ahead,
+              ahead
+          );
+        rburst_err_rule :
+        assert (fe_all_rburst_alloc.err == ar_waiting[0].err)
+        else
+          $error(
+              "read burst err %0b, expected %0b from its handshake",
+              fe_all_rburst_alloc.err,
+              ar_waiting[0].err
+          );
+        rburst_b_mode_clear :
+        assert (!fe_all_rburst_alloc.b_late)
+        else $error("read burst passed on with a B mode");
         void'(ar_waiting.pop_front());
       end
       if (axi_awvalid && axi_awready) begin
         aw_count++;
         aw_waiting.push_back('{aws: aw_count, stream: axi_awuser[AXUSER_STREAM_LSB+:STREAM_W],
-                               err: !stream_normal(axi_awuser[AXUSER_STREAM_LSB+:STREAM_W])
-                                    || (cu_all_abort.valid
-                                        && cu_all_abort.stream == axi_awuser[AXUSER_STREAM_LSB+:STREAM_W]),
-                               b_late: late_of(axi_awuser[AXUSER_STREAM_LSB+:STREAM_W])});
+                             err:
+                             !
+                             stream_normal
+                             (
+                                 axi_awuser[AXUSER_STREAM_LSB+:STREAM_W]
+                             ) || (
+                             cu_all_abort.valid
+                             &&
+                             cu_all_abort.stream
+                             ==
+                             axi_awuser[AXUSER_STREAM_LSB+:STREAM_W]
+                             ),
+                             b_late: late_of(axi_awuser[AXUSER_STREAM_LSB+:STREAM_W])});
       end
       if (axi_arvalid && axi_arready) begin
         ar_waiting.push_back('{aws: aw_count, stream: axi_aruser[AXUSER_STREAM_LSB+:STREAM_W],
-                               err: !stream_normal(axi_aruser[AXUSER_STREAM_LSB+:STREAM_W])
-                                    || (cu_all_abort.valid
-                                        && cu_all_abort.stream == axi_aruser[AXUSER_STREAM_LSB+:STREAM_W]),
-                               b_late: 1'b0});
+                             err:
+                             !
+                             stream_normal
+                             (
+                                 axi_aruser[AXUSER_STREAM_LSB+:STREAM_W]
+                             ) || (
+                             cu_all_abort.valid
+                             &&
+                             cu_all_abort.stream
+                             ==
+                             axi_aruser[AXUSER_STREAM_LSB+:STREAM_W]
+                             ),
+                             b_late: 1'b0});
       end
     end
   end
 
   // INTERNAL QUEUES
-  aw_queue_no_overflow: assert property (@(posedge clk) disable iff (!rst_n)
-    aw_take |-> awq_ready);
-  w_queue_no_overflow: assert property (@(posedge clk) disable iff (!rst_n)
-    fe_all_wr_alloc.valid |-> wq_ready);
-  release_queue_no_overflow: assert property (@(posedge clk) disable iff (!rst_n)
+  aw_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_take |-> awq_ready);
+  w_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_all_wr_alloc.valid |-> wq_ready);
+  release_queue_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
     oe_fe_rburst_release.valid |-> release_ready);
-  w_needs_line_op: assert property (@(posedge clk) disable iff (!rst_n)
-    w_take |-> wq_valid);
-  w_pop_with_beat: assert property (@(posedge clk) disable iff (!rst_n)
-    wq_pop |-> w_take);
+  w_needs_line_op :
+  assert property (@(posedge clk) disable iff (!rst_n) w_take |-> wq_valid);
+  w_pop_with_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_pop |-> w_take);
 
   // READ PLAN
-  rd_plan_beats: assert property (@(posedge clk) disable iff (!rst_n)
+  rd_plan_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fe_all_rd_alloc.valid |-> (fe_all_rd_alloc.beats_first != '0)
                               && (32'(fe_all_rd_alloc.beats_first) + 32'(fe_all_rd_alloc.beats_second) <= LINE_BYTES));
-  rd_plan_rows: assert property (@(posedge clk) disable iff (!rst_n)
+  rd_plan_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fe_all_rd_alloc.valid && (ROWS == 1 || fe_all_rd_alloc.first_row) |-> fe_all_rd_alloc.beats_second == '0);
-  rd_plan_row_zero: assert property (@(posedge clk) disable iff (!rst_n)
+  rd_plan_row_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fe_all_rd_alloc.valid && ROWS == 1 |-> !fe_all_rd_alloc.first_row);
 
   // WRITE BUFFER READ PORT
-  wbuf_latency: assert property (@(posedge clk) disable iff (!rst_n)
+  wbuf_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fp_fe_wbuf_rd_valid |-> ##3 fe_fp_wbuf_valid_q);
-  wbuf_no_extra: assert property (@(posedge clk) disable iff (!rst_n)
-    fe_fp_wbuf_valid_q |-> $past(fp_fe_wbuf_rd_valid, 3));
-  wbuf_ded_masked: assert property (@(posedge clk) disable iff (!rst_n)
-    fe_fp_wbuf_valid_q |-> (fe_fp_wbuf_ded_q & ~chunk_enabled(fe_fp_wbuf_mask_q)) == '0);
+  wbuf_no_extra :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_fp_wbuf_valid_q |-> $past(
+      fp_fe_wbuf_rd_valid, 3
+  ));
+  wbuf_ded_masked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fe_fp_wbuf_valid_q |-> (fe_fp_wbuf_ded_q & ~chunk_enabled(
+      fe_fp_wbuf_mask_q
+  )) == '0);
 
   function automatic logic [POISON_W-1:0] chunk_enabled(logic [STRB_W-1:0] mask);
     for (int unsigned k = 0; k < POISON_W; k++) begin
@@ -254,18 +317,27 @@ module mkc_axi_frontend_checker
   assign poison_event = fe_cu_err[1];
   assign range_event  = fe_cu_err[2];
 
-  sec_port_kind: assert property (@(posedge clk) disable iff (!rst_n)
+  sec_port_kind:
+  assert property (@(posedge clk) disable iff (!rst_n)
     sec_event.valid |-> sec_event.kind == EVT_WBUF_SEC && fe_fp_wbuf_valid_q && sec_event.tag_valid);
-  poison_port_kind: assert property (@(posedge clk) disable iff (!rst_n)
+  poison_port_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
     poison_event.valid |-> poison_event.kind == EVT_DEV_POISON && fe_wt_wline.valid && fe_wt_wline.has_tag
                            && poison_event.tag == fe_wt_wline.tag);
-  range_port_kind: assert property (@(posedge clk) disable iff (!rst_n)
+  range_port_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
     range_event.valid |-> range_event.kind == ERR_STREAM_RANGE && !range_event.tag_valid
                           && 32'(range_event.stream) >= NUM_STREAMS);
-  range_port_read: assert property (@(posedge clk) disable iff (!rst_n)
-    range_event.valid && range_event.is_read |-> $past(fe_all_rburst_alloc.valid));
-  range_port_write: assert property (@(posedge clk) disable iff (!rst_n)
-    range_event.valid && !range_event.is_read |-> $past(fe_all_wburst_alloc.valid));
+  range_port_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    range_event.valid && range_event.is_read |-> $past(
+      fe_all_rburst_alloc.valid
+  ));
+  range_port_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    range_event.valid && !range_event.is_read |-> $past(
+      fe_all_wburst_alloc.valid
+  ));
 
   // SHADOW ORDER
   // Bursts are split in order of acceptance (writes) or release (reads), and
@@ -374,25 +446,32 @@ module mkc_axi_frontend_checker
     end
   end
 
-  wr_op_burst_order: assert property (@(posedge clk) disable iff (!rst_n)
+  wr_op_burst_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fe_all_wr_alloc.valid |-> wburst_head_q != wburst_tail_q && fe_all_wr_alloc.burst == wburst_head);
-  wr_op_tag_rule: assert property (@(posedge clk) disable iff (!rst_n)
+  wr_op_tag_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fe_all_wr_alloc.valid |-> fe_all_wr_alloc.has_tag == !wr_untagged);
-  wline_follows_op: assert property (@(posedge clk) disable iff (!rst_n)
+  wline_follows_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fe_wt_wline.valid |-> wop_head_q != wop_tail_q
                           && fe_wt_wline.has_tag == wop_head.has_tag
                           && (!wop_head.has_tag || fe_wt_wline.tag == wop_head.tag)
                           && fe_wt_wline.burst == wop_head.burst
                           && fe_wt_wline.wlast == wop_head.last);
-  wop_shadow_bound: assert property (@(posedge clk) disable iff (!rst_n)
+  wop_shadow_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (wop_tail_q - wop_head_q) < (SHADOW_W + 1)'(SHADOW));
 
-  release_of_live_burst: assert property (@(posedge clk) disable iff (!rst_n)
+  release_of_live_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
     oe_fe_rburst_release.valid |-> rlive_q[oe_fe_rburst_release.burst]
                                    && !rreleased_q[oe_fe_rburst_release.burst]);
-  rd_op_release_order: assert property (@(posedge clk) disable iff (!rst_n)
+  rd_op_release_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fe_all_rd_alloc.valid |-> release_head_q != release_tail_q && fe_all_rd_alloc.burst == release_head);
-  rd_op_tag_rule: assert property (@(posedge clk) disable iff (!rst_n)
+  rd_op_tag_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fe_all_rd_alloc.valid |-> fe_all_rd_alloc.has_tag == !rd_untagged);
 
   // WLAST AGAINST AWLEN
@@ -418,14 +497,16 @@ module mkc_axi_frontend_checker
         end
       end
       while (aw_lengths.size() > 0 && w_lengths.size() > 0) begin
-        wlast_matches_awlen: assert (aw_lengths[0] == w_lengths[0])
-          else $error("WLAST after %0d beats, AWLEN asks for %0d", w_lengths[0], aw_lengths[0]);
+        wlast_matches_awlen :
+        assert (aw_lengths[0] == w_lengths[0])
+        else $error("WLAST after %0d beats, AWLEN asks for %0d", w_lengths[0], aw_lengths[0]);
         void'(aw_lengths.pop_front());
         void'(w_lengths.pop_front());
       end
       if (aw_lengths.size() > 0) begin
-        wlast_not_late: assert (w_count < aw_lengths[0])
-          else $error("W burst runs past AWLEN (%0d beats)", aw_lengths[0]);
+        wlast_not_late :
+        assert (w_count < aw_lengths[0])
+        else $error("W burst runs past AWLEN (%0d beats)", aw_lengths[0]);
       end
     end
   end

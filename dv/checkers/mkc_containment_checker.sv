@@ -34,7 +34,7 @@ module mkc_containment_checker
   // one cycle later through the RX input register. Double-bit and timeout failures arrive no
   // later than their port cycle, so the tighter bound holds for them too.
   localparam int unsigned IRQ_BUDGET = 16;
-  localparam int unsigned RX_STAGES  = 1;
+  localparam int unsigned RX_STAGES = 1;
 
   for (genvar p = 0; p < FAIL_PORTS; p++) begin : g_port
     logic                    fail_valid;
@@ -49,24 +49,29 @@ module mkc_containment_checker
 
     // hold from the cycle after the failure
     property p_hold_next;
-      @(posedge clk) disable iff (!rst_n)
-        fail_valid |=> cu_oe_hold[$past(fail_stream)];
+      @(posedge clk) disable iff (!rst_n) fail_valid |=> cu_oe_hold[$past(
+          fail_stream
+      )];
     endproperty
-    assert property (p_hold_next) else $error("failure without a hold in the next cycle");
+    assert property (p_hold_next)
+    else $error("failure without a hold in the next cycle");
 
     // every failure is queued for a broadcast
     property p_queued;
-      @(posedge clk) disable iff (!rst_n)
-        fail_valid |=> abort_pending_q[$past(fail_tag)];
+      @(posedge clk) disable iff (!rst_n) fail_valid |=> abort_pending_q[$past(
+          fail_tag
+      )];
     endproperty
-    assert property (p_queued) else $error("failure not queued for its abort broadcast");
+    assert property (p_queued)
+    else $error("failure not queued for its abort broadcast");
 
     // the interrupt follows an unmasked failure within the budget
     property p_irq_budget;
       @(posedge clk) disable iff (!rst_n)
         fail_valid && fail_unmasked |-> ##[1:IRQ_BUDGET-RX_STAGES] irq;
     endproperty
-    assert property (p_irq_budget) else $error("interrupt later than its budget");
+    assert property (p_irq_budget)
+    else $error("interrupt later than its budget");
   end
 
   // a queued failure keeps its stream held until it has been broadcast
@@ -76,20 +81,23 @@ module mkc_containment_checker
         abort_pending_q[t] && !(cu_all_abort.valid && cu_all_abort.tag[WR_PTR_W-1:0] == WR_PTR_W'(t))
         |=> abort_pending_q[t];
     endproperty
-    assert property (p_pending_until_broadcast) else $error("failure dropped before its broadcast");
+    assert property (p_pending_until_broadcast)
+    else $error("failure dropped before its broadcast");
   end
 
   property p_broadcast_held;
     @(posedge clk) disable iff (!rst_n)
       cu_all_abort.valid |-> cu_oe_hold[cu_all_abort.stream[STREAM_IDX_W-1:0]];
   endproperty
-  assert property (p_broadcast_held) else $error("broadcast cycle without a hold on its stream");
+  assert property (p_broadcast_held)
+  else $error("broadcast cycle without a hold on its stream");
 
   property p_write_timeout_waiting;
     @(posedge clk) disable iff (!rst_n)
       cu_wt_timeout.valid |-> wt_cu_wait_vec[cu_wt_timeout.tag[WR_PTR_W-1:0]];
   endproperty
-  assert property (p_write_timeout_waiting) else $error("write timeout for a tag that is not waiting");
+  assert property (p_write_timeout_waiting)
+  else $error("write timeout for a tag that is not waiting");
 
   // WATCH STARTS ARMED
   // A tracker starts to wait only in the cycle after it announced itself ready, so no tracker
@@ -114,22 +122,23 @@ module mkc_containment_checker
   end
 
   property p_write_wait_armed;
-    @(posedge clk) disable iff (!rst_n)
-      (wt_cu_wait_vec & ~wr_wait_prev_q & ~wr_ready_prev_q) == '0;
+    @(posedge clk) disable iff (!rst_n) (wt_cu_wait_vec & ~wr_wait_prev_q & ~wr_ready_prev_q) == '0;
   endproperty
-  assert property (p_write_wait_armed) else $error("write tracker waits without a ready arm");
+  assert property (p_write_wait_armed)
+  else $error("write tracker waits without a ready arm");
 
   property p_read_wait_armed;
-    @(posedge clk) disable iff (!rst_n)
-      (rt_cu_wait_vec & ~rd_wait_prev_q & ~rd_ready_prev_q) == '0;
+    @(posedge clk) disable iff (!rst_n) (rt_cu_wait_vec & ~rd_wait_prev_q & ~rd_ready_prev_q) == '0;
   endproperty
-  assert property (p_read_wait_armed) else $error("read tracker waits without a ready arm");
+  assert property (p_read_wait_armed)
+  else $error("read tracker waits without a ready arm");
 
   property p_read_timeout_waiting;
     @(posedge clk) disable iff (!rst_n)
       cu_rt_timeout.valid |-> rt_cu_wait_vec[cu_rt_timeout.tag[RD_PTR_W-1:0]];
   endproperty
-  assert property (p_read_timeout_waiting) else $error("read timeout for a tag that is not waiting");
+  assert property (p_read_timeout_waiting)
+  else $error("read timeout for a tag that is not waiting");
 
   // EARLIEST TIMEOUT
   // No tracker times out within 256 T cycles of its last arming, with T of its stream at
@@ -158,14 +167,24 @@ module mkc_containment_checker
       if (cu_wt_timeout.valid) begin
         tag = int'(cu_wt_timeout.tag[WR_PTR_W-1:0]);
         assert (cycle_count - wr_arm_cycle[tag] >= 256 * wr_arm_ticks[tag])
-          else $error("write tracker %0d timed out %0d cycles after its arming with T = %0d", tag,
-                      cycle_count - wr_arm_cycle[tag], wr_arm_ticks[tag]);
+        else
+          $error(
+              "write tracker %0d timed out %0d cycles after its arming with T = %0d",
+              tag,
+              cycle_count - wr_arm_cycle[tag],
+              wr_arm_ticks[tag]
+          );
       end
       if (cu_rt_timeout.valid) begin
         tag = int'(cu_rt_timeout.tag[RD_PTR_W-1:0]);
         assert (cycle_count - rd_arm_cycle[tag] >= 256 * rd_arm_ticks[tag])
-          else $error("read tracker %0d timed out %0d cycles after its arming with T = %0d", tag,
-                      cycle_count - rd_arm_cycle[tag], rd_arm_ticks[tag]);
+        else
+          $error(
+              "read tracker %0d timed out %0d cycles after its arming with T = %0d",
+              tag,
+              cycle_count - rd_arm_cycle[tag],
+              rd_arm_ticks[tag]
+          );
       end
 
       if (wr_ready_q) begin

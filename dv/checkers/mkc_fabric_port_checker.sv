@@ -48,10 +48,10 @@ module mkc_fabric_port_checker
   input logic                       retry_rd_fast_valid
 );
 
-  localparam int unsigned NUM_TAGS    = NUM_WR_TRACKERS + NUM_RD_TRACKERS;
-  localparam int          CREDIT_MAX  = (1 << CREDIT_W) - 1;
-  localparam int          TX_CHANNELS = 4;  // write lane, read lane, response, data
-  localparam int          RX_CHANNELS = 3;  // request, response, data
+  localparam int unsigned NUM_TAGS = NUM_WR_TRACKERS + NUM_RD_TRACKERS;
+  localparam int CREDIT_MAX = (1 << CREDIT_W) - 1;
+  localparam int TX_CHANNELS = 4;  // write lane, read lane, response, data
+  localparam int RX_CHANNELS = 3;  // request, response, data
 
   int                  tx_credits [TX_CHANNELS];  // credits given by the home, not yet spent
   logic                tx_credit_in [TX_CHANNELS];
@@ -221,16 +221,16 @@ module mkc_fabric_port_checker
   end
 
   property wr_oldest_ready_first;
-    @(posedge clk) disable iff (!rst_n)
-      !wr_overtaken;
+    @(posedge clk) disable iff (!rst_n) !wr_overtaken;
   endproperty
-  assert_wr_oldest_ready_first: assert property (wr_oldest_ready_first);
+  assert_wr_oldest_ready_first :
+  assert property (wr_oldest_ready_first);
 
   property rd_oldest_ready_first;
-    @(posedge clk) disable iff (!rst_n)
-      !rd_overtaken;
+    @(posedge clk) disable iff (!rst_n) !rd_overtaken;
   endproperty
-  assert_rd_oldest_ready_first: assert property (rd_oldest_ready_first);
+  assert_rd_oldest_ready_first :
+  assert property (rd_oldest_ready_first);
 
   // RESENDS AHEAD
   // A resend matched in this cycle or waiting keeps new requests off its lane. A matched
@@ -240,14 +240,16 @@ module mkc_fabric_port_checker
       fp_all_wr_req_sent.valid && !fp_all_wr_req_sent.resend |->
         (retry_wr_resend_vec == '0) && !retry_wr_pop_now.valid;
   endproperty
-  assert_wr_resend_ahead: assert property (wr_resend_ahead);
+  assert_wr_resend_ahead :
+  assert property (wr_resend_ahead);
 
   property rd_resend_ahead;
     @(posedge clk) disable iff (!rst_n)
       fp_all_rd_req_sent.valid && !fp_all_rd_req_sent.resend |->
         (retry_rd_resend_vec == '0) && !retry_rd_pop_now.valid;
   endproperty
-  assert_rd_resend_ahead: assert property (rd_resend_ahead);
+  assert_rd_resend_ahead :
+  assert property (rd_resend_ahead);
 
   property wr_fast_resend_sent;
     @(posedge clk) disable iff (!rst_n)
@@ -255,9 +257,12 @@ module mkc_fabric_port_checker
         fp_all_wr_req_sent.valid && fp_all_wr_req_sent.resend &&
         (fp_all_wr_req_sent.tag == retry_wr_pop_now.tag) ##1
         fab_txreq_wr_valid && fab_txreq_wr.reserved &&
-        (fab_txreq_wr.tag == TAG_W'($past(retry_wr_pop_now.tag)));
+        (fab_txreq_wr.tag == TAG_W'($past(
+        retry_wr_pop_now.tag
+    )));
   endproperty
-  assert_wr_fast_resend_sent: assert property (wr_fast_resend_sent);
+  assert_wr_fast_resend_sent :
+  assert property (wr_fast_resend_sent);
 
   property rd_fast_resend_sent;
     @(posedge clk) disable iff (!rst_n)
@@ -265,65 +270,76 @@ module mkc_fabric_port_checker
         fp_all_rd_req_sent.valid && fp_all_rd_req_sent.resend &&
         (fp_all_rd_req_sent.tag == retry_rd_pop_now.tag) ##1
         fab_txreq_rd_valid && fab_txreq_rd.reserved &&
-        (fab_txreq_rd.tag == TAG_W'(NUM_WR_TRACKERS) + TAG_W'($past(retry_rd_pop_now.tag)));
+        (fab_txreq_rd.tag == TAG_W'(NUM_WR_TRACKERS) + TAG_W'($past(
+        retry_rd_pop_now.tag
+    )));
   endproperty
-  assert_rd_fast_resend_sent: assert property (rd_fast_resend_sent);
+  assert_rd_fast_resend_sent :
+  assert property (rd_fast_resend_sent);
 
   property wr_popped_resend_kept;
     @(posedge clk) disable iff (!rst_n)
       retry_wr_pop_now.valid && !retry_wr_fast_valid |=>
-        retry_wr_resend_vec[$past(retry_wr_pop_now.tag)];
+        retry_wr_resend_vec[$past(
+        retry_wr_pop_now.tag
+    )];
   endproperty
-  assert_wr_popped_resend_kept: assert property (wr_popped_resend_kept);
+  assert_wr_popped_resend_kept :
+  assert property (wr_popped_resend_kept);
 
   property rd_popped_resend_kept;
     @(posedge clk) disable iff (!rst_n)
       retry_rd_pop_now.valid && !retry_rd_fast_valid |=>
-        retry_rd_resend_vec[$past(retry_rd_pop_now.tag)];
+        retry_rd_resend_vec[$past(
+        retry_rd_pop_now.tag
+    )];
   endproperty
-  assert_rd_popped_resend_kept: assert property (rd_popped_resend_kept);
+  assert_rd_popped_resend_kept :
+  assert property (rd_popped_resend_kept);
 
   // TX CREDITS
   for (genvar k = 0; k < TX_CHANNELS; k++) begin : g_tx
     property send_has_credit;
-      @(posedge clk) disable iff (!rst_n)
-        tx_spend[k] |-> (tx_credits[k] > 0);
+      @(posedge clk) disable iff (!rst_n) tx_spend[k] |-> (tx_credits[k] > 0);
     endproperty
-    assert_send_has_credit: assert property (send_has_credit);
+    assert_send_has_credit :
+    assert property (send_has_credit);
 
     property counter_holds_credits;
-      @(posedge clk) disable iff (!rst_n)
-        tx_credits[k] <= CREDIT_MAX;
+      @(posedge clk) disable iff (!rst_n) tx_credits[k] <= CREDIT_MAX;
     endproperty
-    assume_counter_holds_credits: assume property (counter_holds_credits);
+    assume_counter_holds_credits :
+    assume property (counter_holds_credits);
   end
 
   property ack_pick_has_credit;
-    @(posedge clk) disable iff (!rst_n)
-      oe_all_ack_q.valid |-> $past(fp_oe_ack_credit_ok);
+    @(posedge clk) disable iff (!rst_n) oe_all_ack_q.valid |-> $past(
+        fp_oe_ack_credit_ok
+    );
   endproperty
-  assume_ack_pick_has_credit: assume property (ack_pick_has_credit);
+  assume_ack_pick_has_credit :
+  assume property (ack_pick_has_credit);
 
   // RX CREDITS
   for (genvar k = 0; k < RX_CHANNELS; k++) begin : g_rx
     property credit_returned_when_owed;
-      @(posedge clk) disable iff (!rst_n)
-        rx_return[k] |-> (rx_owed[k] > 0);
+      @(posedge clk) disable iff (!rst_n) rx_return[k] |-> (rx_owed[k] > 0);
     endproperty
-    assert_credit_returned_when_owed: assert property (credit_returned_when_owed);
+    assert_credit_returned_when_owed :
+    assert property (credit_returned_when_owed);
 
     // A message at the port in cycle n is owed back from cycle n+2.
     property credit_returned_in_time;
-      @(posedge clk) disable iff (!active_q)
-        (rx_due[k] > 0) |-> rx_return[k];
+      @(posedge clk) disable iff (!active_q) (rx_due[k] > 0) |-> rx_return[k];
     endproperty
-    assert_credit_returned_in_time: assert property (credit_returned_in_time);
+    assert_credit_returned_in_time :
+    assert property (credit_returned_in_time);
 
     property home_sends_with_credit;
-      @(posedge clk) disable iff (!rst_n)
-        rx_arrive[k] |-> (rx_home[k] > 0);
+      @(posedge clk) disable iff (!rst_n) rx_arrive[k] |-> (rx_home[k] > 0);
     endproperty
-    assume_home_sends_with_credit: assume property (home_sends_with_credit);
+    assume_home_sends_with_credit :
+    assume property (home_sends_with_credit);
   end
 
   // RESENDS
@@ -336,102 +352,123 @@ module mkc_fabric_port_checker
                                  fab_txreq_rd_valid && fab_txreq_rd.reserved &&
                                  (fab_txreq_wr.slice == fab_txreq_rd.slice)));
     endproperty
-    assert_resend_has_reserved_credit: assert property (resend_has_reserved_credit);
+    assert_resend_has_reserved_credit :
+    assert property (resend_has_reserved_credit);
   end
 
   property wr_resend_was_retried;
-    @(posedge clk) disable iff (!rst_n)
-      fp_all_wr_req_sent.valid |->
-        (retry_open[fabric_tag(1'b0, fp_all_wr_req_sent.tag)] == fp_all_wr_req_sent.resend);
+    @(posedge clk) disable iff (!rst_n) fp_all_wr_req_sent.valid |-> (retry_open[fabric_tag(
+        1'b0, fp_all_wr_req_sent.tag
+    )] == fp_all_wr_req_sent.resend);
   endproperty
-  assert_wr_resend_was_retried: assert property (wr_resend_was_retried);
+  assert_wr_resend_was_retried :
+  assert property (wr_resend_was_retried);
 
   property rd_resend_was_retried;
-    @(posedge clk) disable iff (!rst_n)
-      fp_all_rd_req_sent.valid |->
-        (retry_open[fabric_tag(1'b1, fp_all_rd_req_sent.tag)] == fp_all_rd_req_sent.resend);
+    @(posedge clk) disable iff (!rst_n) fp_all_rd_req_sent.valid |-> (retry_open[fabric_tag(
+        1'b1, fp_all_rd_req_sent.tag
+    )] == fp_all_rd_req_sent.resend);
   endproperty
-  assert_rd_resend_was_retried: assert property (rd_resend_was_retried);
+  assert_rd_resend_was_retried :
+  assert property (rd_resend_was_retried);
 
   property retry_once_per_send;
     @(posedge clk) disable iff (!rst_n)
       fp_all_rx_rsp.valid && (fp_all_rx_rsp.kind == FAB_RETRY) |->
-        !retry_open[fabric_tag(fp_all_rx_rsp.is_read, fp_all_rx_rsp.tag)];
+        !retry_open[fabric_tag(
+        fp_all_rx_rsp.is_read, fp_all_rx_rsp.tag
+    )];
   endproperty
-  assert_retry_once_per_send: assert property (retry_once_per_send);
+  assert_retry_once_per_send :
+  assert property (retry_once_per_send);
 
   // REQUEST PICKS
   property wr_pick_in_range;
     @(posedge clk) disable iff (!rst_n)
       fp_all_wr_req_sent.valid |-> (int'(fp_all_wr_req_sent.tag) < NUM_WR_TRACKERS);
   endproperty
-  assert_wr_pick_in_range: assert property (wr_pick_in_range);
+  assert_wr_pick_in_range :
+  assert property (wr_pick_in_range);
 
   property rd_pick_in_range;
     @(posedge clk) disable iff (!rst_n)
       fp_all_rd_req_sent.valid |-> (int'(fp_all_rd_req_sent.tag) < NUM_RD_TRACKERS);
   endproperty
-  assert_rd_pick_in_range: assert property (rd_pick_in_range);
+  assert_rd_pick_in_range :
+  assert property (rd_pick_in_range);
 
   property wr_new_pick_requested;
     @(posedge clk) disable iff (!rst_n)
       fp_all_wr_req_sent.valid && !fp_all_wr_req_sent.resend |->
         wt_fp_req_vec[fp_all_wr_req_sent.tag];
   endproperty
-  assert_wr_new_pick_requested: assert property (wr_new_pick_requested);
+  assert_wr_new_pick_requested :
+  assert property (wr_new_pick_requested);
 
   property rd_new_pick_requested;
     @(posedge clk) disable iff (!rst_n)
       fp_all_rd_req_sent.valid && !fp_all_rd_req_sent.resend |->
         rt_fp_req_vec[fp_all_rd_req_sent.tag];
   endproperty
-  assert_rd_new_pick_requested: assert property (rd_new_pick_requested);
+  assert_rd_new_pick_requested :
+  assert property (rd_new_pick_requested);
 
   // The trackers drop a request bit in the cycle after its pick.
   property wr_request_dropped;
-    @(posedge clk) disable iff (!rst_n)
-      fp_all_wr_req_sent.valid |=> !wt_fp_req_vec[$past(fp_all_wr_req_sent.tag)];
+    @(posedge clk) disable iff (!rst_n) fp_all_wr_req_sent.valid |=> !wt_fp_req_vec[$past(
+        fp_all_wr_req_sent.tag
+    )];
   endproperty
-  assume_wr_request_dropped: assume property (wr_request_dropped);
+  assume_wr_request_dropped :
+  assume property (wr_request_dropped);
 
   property rd_request_dropped;
-    @(posedge clk) disable iff (!rst_n)
-      fp_all_rd_req_sent.valid |=> !rt_fp_req_vec[$past(fp_all_rd_req_sent.tag)];
+    @(posedge clk) disable iff (!rst_n) fp_all_rd_req_sent.valid |=> !rt_fp_req_vec[$past(
+        fp_all_rd_req_sent.tag
+    )];
   endproperty
-  assume_rd_request_dropped: assume property (rd_request_dropped);
+  assume_rd_request_dropped :
+  assume property (rd_request_dropped);
 
   // WRITE DATA
   property buffer_read_granted;
-    @(posedge clk) disable iff (!rst_n)
-      fp_fe_wbuf_rd_valid |-> wt_fp_data_vec[fp_fe_wbuf_rd_tag];
+    @(posedge clk) disable iff (!rst_n) fp_fe_wbuf_rd_valid |-> wt_fp_data_vec[fp_fe_wbuf_rd_tag];
   endproperty
-  assert_buffer_read_granted: assert property (buffer_read_granted);
+  assert_buffer_read_granted :
+  assert property (buffer_read_granted);
 
   property buffer_latency;
-    @(posedge clk) disable iff (!rst_n)
-      fp_fe_wbuf_rd_valid |-> ##WBUF_RD_LAT fe_fp_wbuf_valid_q;
+    @(posedge clk) disable iff (!rst_n) fp_fe_wbuf_rd_valid |-> ##WBUF_RD_LAT fe_fp_wbuf_valid_q;
   endproperty
-  assume_buffer_latency: assume property (buffer_latency);
+  assume_buffer_latency :
+  assume property (buffer_latency);
 
   property buffer_return_requested;
-    @(posedge clk) disable iff (!rst_n)
-      fe_fp_wbuf_valid_q |-> $past(fp_fe_wbuf_rd_valid, WBUF_RD_LAT);
+    @(posedge clk) disable iff (!rst_n) fe_fp_wbuf_valid_q |-> $past(
+        fp_fe_wbuf_rd_valid, WBUF_RD_LAT
+    );
   endproperty
-  assume_buffer_return_requested: assume property (buffer_return_requested);
+  assume_buffer_return_requested :
+  assume property (buffer_return_requested);
 
   property line_flits_back_to_back;
     @(posedge clk) disable iff (!rst_n)
       fab_txdat_valid && !fab_txdat.last |=>
-        fab_txdat_valid && (fab_txdat.tag == $past(fab_txdat.tag)) &&
-        (fab_txdat.beat == ~$past(fab_txdat.beat));
+        fab_txdat_valid && (fab_txdat.tag == $past(
+        fab_txdat.tag
+    )) && (fab_txdat.beat == ~$past(
+        fab_txdat.beat
+    ));
   endproperty
-  assert_line_flits_back_to_back: assert property (line_flits_back_to_back);
+  assert_line_flits_back_to_back :
+  assert property (line_flits_back_to_back);
 
   property data_sent_with_last_flit;
     @(posedge clk) disable iff (!rst_n)
       fp_wt_data_sent.valid == (fab_txdat_valid && fab_txdat.last);
   endproperty
-  assert_data_sent_with_last_flit: assert property (data_sent_with_last_flit);
+  assert_data_sent_with_last_flit :
+  assert property (data_sent_with_last_flit);
 
   // RESET
   property quiet_in_reset;
@@ -442,7 +479,8 @@ module mkc_fabric_port_checker
                  !fp_fe_wbuf_rd_valid && !fp_wt_data_sent.valid && !fp_all_rx_req.valid &&
                  !fp_all_rx_rsp.valid && !fp_oe_ack_credit_ok;
   endproperty
-  assert_quiet_in_reset: assert property (quiet_in_reset);
+  assert_quiet_in_reset :
+  assert property (quiet_in_reset);
 
 endmodule
 

@@ -17,25 +17,34 @@ module mkc_fifo_checker #(
   property p_level_bound;
     @(posedge clk) disable iff (!rst_n) level <= LEVEL_W'(DEPTH);
   endproperty
-  assert property (p_level_bound) else $error("FIFO level above depth");
+  assert property (p_level_bound)
+  else $error("FIFO level above depth");
 
   property p_level_step;
-    @(posedge clk) disable iff (!rst_n)
-      1'b1 |=> level == $past(level) + LEVEL_W'($past(in_valid && in_ready))
-                                     - LEVEL_W'($past(out_valid && out_ready));
+    @(posedge clk) disable iff (!rst_n) 1'b1 |=> level == $past(
+        level
+    ) + LEVEL_W'($past(
+        in_valid && in_ready
+    )) - LEVEL_W'($past(
+        out_valid && out_ready
+    ));
   endproperty
-  assert property (p_level_step) else $error("FIFO level lost a push or pop");
+  assert property (p_level_step)
+  else $error("FIFO level lost a push or pop");
 
   property p_head_stable;
-    @(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && $stable(out_data);
+    @(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(
+        out_data
+    );
   endproperty
-  assert property (p_head_stable) else $error("FIFO head changed while stalled");
+  assert property (p_head_stable)
+  else $error("FIFO head changed while stalled");
 
   property p_ready_when_empty;
     @(posedge clk) disable iff (!rst_n) !out_valid |-> in_ready;
   endproperty
-  assert property (p_ready_when_empty) else $error("empty FIFO refuses a push");
+  assert property (p_ready_when_empty)
+  else $error("empty FIFO refuses a push");
 
 endmodule
 

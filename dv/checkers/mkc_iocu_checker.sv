@@ -91,65 +91,76 @@ module mkc_iocu_checker
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) active <= 1'b0;
-    else        active <= 1'b1;
+    else active <= 1'b1;
   end
 
   // AXI HANDSHAKES
   // Valid stays high and the payload holds until ready, on every channel.
   assert property (@(posedge clk) disable iff (!active)
     axi_awvalid && !axi_awready |=> axi_awvalid &&
-      $stable({axi_awid, axi_awaddr, axi_awlen, axi_awsize, axi_awburst, axi_awuser}))
-    else $error("AW changed before AWREADY");
+      $stable(
+      {axi_awid, axi_awaddr, axi_awlen, axi_awsize, axi_awburst, axi_awuser}
+  ))
+  else $error("AW changed before AWREADY");
 
   assert property (@(posedge clk) disable iff (!active)
     axi_wvalid && !axi_wready |=> axi_wvalid &&
-      $stable({axi_wdata, axi_wstrb, axi_wlast, axi_wuser}))
-    else $error("W changed before WREADY");
+      $stable(
+      {axi_wdata, axi_wstrb, axi_wlast, axi_wuser}
+  ))
+  else $error("W changed before WREADY");
 
   assert property (@(posedge clk) disable iff (!active)
     axi_arvalid && !axi_arready |=> axi_arvalid &&
-      $stable({axi_arid, axi_araddr, axi_arlen, axi_arsize, axi_arburst, axi_aruser}))
-    else $error("AR changed before ARREADY");
+      $stable(
+      {axi_arid, axi_araddr, axi_arlen, axi_arsize, axi_arburst, axi_aruser}
+  ))
+  else $error("AR changed before ARREADY");
 
   assert property (@(posedge clk) disable iff (!active)
-    axi_bvalid && !axi_bready |=> axi_bvalid && $stable({axi_bid, axi_bresp}))
-    else $error("B changed before BREADY");
+    axi_bvalid && !axi_bready |=> axi_bvalid && $stable(
+      {axi_bid, axi_bresp}
+  ))
+  else $error("B changed before BREADY");
 
   assert property (@(posedge clk) disable iff (!active)
     axi_rvalid && !axi_rready |=> axi_rvalid &&
-      $stable({axi_rid, axi_rdata, axi_rresp, axi_rlast, axi_ruser}))
-    else $error("R changed before RREADY");
+      $stable(
+      {axi_rid, axi_rdata, axi_rresp, axi_rlast, axi_ruser}
+  ))
+  else $error("R changed before RREADY");
 
   assert property (@(posedge clk) disable iff (!active)
     axi_bvalid |-> axi_bresp inside {AXI_RESP_OKAY, AXI_RESP_SLVERR})
-    else $error("BRESP other than OKAY or SLVERR");
+  else $error("BRESP other than OKAY or SLVERR");
 
   assert property (@(posedge clk) disable iff (!active)
     axi_rvalid |-> axi_rresp inside {AXI_RESP_OKAY, AXI_RESP_SLVERR})
-    else $error("RRESP other than OKAY or SLVERR");
+  else $error("RRESP other than OKAY or SLVERR");
 
   // APB
   assert property (@(posedge clk) disable iff (!active) apb_pready)
-    else $error("PREADY low after reset");
+  else $error("PREADY low after reset");
 
   assert property (@(posedge clk) disable iff (!active)
     apb_psel && !apb_penable |=> apb_psel && apb_penable &&
-      $stable({apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb}))
-    else $error("APB access phase does not follow its setup phase");
+      $stable(
+      {apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb}
+  ))
+  else $error("APB access phase does not follow its setup phase");
 
   // RESET
   assert property (@(posedge clk)
     !rst_n |-> !axi_awready && !axi_wready && !axi_arready && !apb_pready)
-    else $error("a ready is high in reset");
+  else $error("a ready is high in reset");
 
-  assert property (@(posedge clk)
-    !rst_n |-> !axi_bvalid && !axi_rvalid && !irq)
-    else $error("BVALID, RVALID or irq high in reset");
+  assert property (@(posedge clk) !rst_n |-> !axi_bvalid && !axi_rvalid && !irq)
+  else $error("BVALID, RVALID or irq high in reset");
 
   assert property (@(posedge clk)
     !rst_n |-> !fab_txreq_rd_valid && !fab_txreq_wr_valid && !fab_txrsp_valid && !fab_txdat_valid &&
                !fab_rxreq_credit && !fab_rxrsp_credit && !fab_rxdat_credit)
-    else $error("a fabric output is high in reset");
+  else $error("a fabric output is high in reset");
 
   // WLAST AGAINST AWLEN
   // W beats may lead their AW, so burst lengths are paired up in order from both sides.
@@ -174,11 +185,15 @@ module mkc_iocu_checker
       end
       if (aw_lengths.size() > 0 && w_lengths.size() > 0) begin
         assert (aw_lengths[0] == w_lengths[0])
-          else $error("WLAST after %0d beats of a burst with AWLEN+1 = %0d", w_lengths[0], aw_lengths[0]);
+        else
+          $error(
+              "WLAST after %0d beats of a burst with AWLEN+1 = %0d", w_lengths[0], aw_lengths[0]
+          );
         void'(aw_lengths.pop_front());
         void'(w_lengths.pop_front());
       end
-      assert (w_beats < 256) else $error("W burst longer than 256 beats");
+      assert (w_beats < 256)
+      else $error("W burst longer than 256 beats");
     end
   end
 
@@ -203,10 +218,10 @@ module mkc_iocu_checker
   end
 
   assert property (@(posedge clk) disable iff (!active) axi_bvalid |-> b_count < wlast_count)
-    else $error("B valid before the cycle after a WLAST handshake it could answer");
+  else $error("B valid before the cycle after a WLAST handshake it could answer");
 
   assert property (@(posedge clk) disable iff (!active) axi_rvalid |-> rlast_count < ar_count)
-    else $error("R valid before the cycle after an AR handshake it could answer");
+  else $error("R valid before the cycle after an AR handshake it could answer");
 
   // FABRIC CREDITS, BRIDGE TO HOME
   // A credit returned in a cycle may be spent in that cycle. Resends spend the reserved credit of
@@ -251,24 +266,24 @@ module mkc_iocu_checker
 
   assert property (@(posedge clk) disable iff (!active)
     rd_new |-> rd_lane_credits + COUNT_W'(fab_txreq_rd_credit) > 0)
-    else $error("read lane request without a credit");
+  else $error("read lane request without a credit");
 
   assert property (@(posedge clk) disable iff (!active)
     wr_new |-> wr_lane_credits + COUNT_W'(fab_txreq_wr_credit) > 0)
-    else $error("write lane request without a credit");
+  else $error("write lane request without a credit");
 
   assert property (@(posedge clk) disable iff (!active)
     fab_txrsp_valid |-> rsp_credits + COUNT_W'(fab_txrsp_credit) > 0)
-    else $error("acknowledge without a response credit");
+  else $error("acknowledge without a response credit");
 
   assert property (@(posedge clk) disable iff (!active)
     fab_txdat_valid |-> dat_credits + COUNT_W'(fab_txdat_credit) > 0)
-    else $error("data flit without a data credit");
+  else $error("data flit without a data credit");
 
   for (genvar slice = 0; slice < MAX_SLICES; slice++) begin : g_reserved
     assert property (@(posedge clk) disable iff (!active)
       resends[slice] != 0 |-> reserved_credits[slice] >= COUNT_W'(resends[slice]))
-      else $error("resend to slice %0d without a credit grant", slice);
+    else $error("resend to slice %0d without a credit grant", slice);
   end
 
   // FABRIC CREDITS, HOME TO BRIDGE
@@ -303,11 +318,11 @@ module mkc_iocu_checker
     assert property (@(posedge clk) disable iff (!active)
       rx_returned[channel] + COUNT_W'(rx_credit[channel]) <=
         COUNT_W'(RX_CREDITS) + rx_received[channel] + COUNT_W'(rx_valid[channel]))
-      else $error("RX channel %0d: more credits returned than handed out and consumed", channel);
+    else $error("RX channel %0d: more credits returned than handed out and consumed", channel);
 
     assert property (@(posedge clk) disable iff (!active)
       rx_returned[channel] < COUNT_W'(RX_CREDITS) + rx_received_1[channel] |-> rx_credit[channel])
-      else $error("RX channel %0d: a credit is owed but the credit wire is low", channel);
+    else $error("RX channel %0d: a credit is owed but the credit wire is low", channel);
   end
 
 endmodule

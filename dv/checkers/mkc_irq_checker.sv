@@ -29,7 +29,7 @@ module mkc_irq_checker
       error_completion && unmasked |-> ##[1:IRQ_BUDGET] (irq || !unmasked);
   endproperty
   assert property (p_irq_from_port)
-    else $error("irq not high within %0d cycles of an error completion at the port", IRQ_BUDGET);
+  else $error("irq not high within %0d cycles of an error completion at the port", IRQ_BUDGET);
 
 endmodule
 

@@ -137,8 +137,9 @@ module mkc_order_engine_checker
     end
   end
 
-  a_age_row_exact : assert property (@(posedge clk) disable iff (!rst_n) !row_wrong)
-    else $error("age row %0d differs from the live older writes of its stream", row_wrong_index);
+  a_age_row_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) !row_wrong)
+  else $error("age row %0d differs from the live older writes of its stream", row_wrong_index);
 
   // FENCE VECTORS
   // A fence bit names a live write of the entry's stream allocated before its snapshot, and
@@ -165,10 +166,12 @@ module mkc_order_engine_checker
     end
   end
 
-  a_fence_bit_live_older : assert property (@(posedge clk) disable iff (!rst_n) !fence_wrong)
-    else $error("fence bit on a free, foreign or younger write");
-  a_fence_bit_cleared : assert property (@(posedge clk) disable iff (!rst_n) !fence_stale)
-    else $error("fence bit survived an OK completion");
+  a_fence_bit_live_older :
+  assert property (@(posedge clk) disable iff (!rst_n) !fence_wrong)
+  else $error("fence bit on a free, foreign or younger write");
+  a_fence_bit_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) !fence_stale)
+  else $error("fence bit survived an OK completion");
 
   // HAZARD CAM
   // Every live line has one tail and one unblocked op.
@@ -219,16 +222,18 @@ module mkc_order_engine_checker
     end
   end
 
-  a_cam_one_tail : assert property (@(posedge clk) disable iff (!rst_n) !tail_count_wrong)
-    else $error("a live line has no tail or two tails");
-  a_cam_one_unblocked : assert property (@(posedge clk) disable iff (!rst_n) !head_count_wrong)
-    else $error("a live line has no unblocked op or two");
-  a_cam_one_match_wr : assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0({wr_tail_by_wr, rd_tail_by_wr}))
-    else $error("new write matched two tails");
-  a_cam_one_match_rd : assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0({wr_tail_by_rd, rd_tail_by_rd}))
-    else $error("new read matched two tails");
+  a_cam_one_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) !tail_count_wrong)
+  else $error("a live line has no tail or two tails");
+  a_cam_one_unblocked :
+  assert property (@(posedge clk) disable iff (!rst_n) !head_count_wrong)
+  else $error("a live line has no unblocked op or two");
+  a_cam_one_match_wr :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({wr_tail_by_wr, rd_tail_by_wr}))
+  else $error("new write matched two tails");
+  a_cam_one_match_rd :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({wr_tail_by_rd, rd_tail_by_rd}))
+  else $error("new read matched two tails");
 
   // COMMIT PICK
   // Legality is rebuilt from sequence numbers, independent of the age matrix.
@@ -260,23 +265,31 @@ module mkc_order_engine_checker
     end
   end
 
-  a_pick_onehot : assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_onehot))
-    else $error("more than one pick");
-  a_pick_legal : assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> pick_legal)
-    else $error("illegal pick of write %0d", pick_index);
-  a_ack_follows_pick : assert property (@(posedge clk) disable iff (!rst_n)
-    pick_valid |=> (oe_all_ack_q.valid && (oe_all_ack_q.tag == IDX_W'($past(pick_index)))
-                    && (oe_all_ack_q.commit == !$past(choose_abort))))
-    else $error("acknowledge does not carry the last pick");
-  a_ack_only_after_pick : assert property (@(posedge clk) disable iff (!rst_n)
-    !pick_valid |=> !oe_all_ack_q.valid)
-    else $error("acknowledge without a pick");
-  a_picked_is_ack : assert property (@(posedge clk) disable iff (!rst_n)
+  a_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pick_onehot))
+  else $error("more than one pick");
+  a_pick_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> pick_legal)
+  else $error("illegal pick of write %0d", pick_index);
+  a_ack_follows_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_valid |=> (oe_all_ack_q.valid && (oe_all_ack_q.tag == IDX_W'($past(
+      pick_index
+  ))) && (oe_all_ack_q.commit == !$past(
+      choose_abort
+  ))))
+  else $error("acknowledge does not carry the last pick");
+  a_ack_only_after_pick :
+  assert property (@(posedge clk) disable iff (!rst_n) !pick_valid |=> !oe_all_ack_q.valid)
+  else $error("acknowledge without a pick");
+  a_picked_is_ack :
+  assert property (@(posedge clk) disable iff (!rst_n)
     picked_q == (oe_all_ack_q.valid ? (NW'(1) << oe_all_ack_q.tag) : '0))
-    else $error("picked vector and acknowledge disagree");
-  a_ack_unblocked : assert property (@(posedge clk) disable iff (!rst_n)
+  else $error("picked vector and acknowledge disagree");
+  a_ack_unblocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
     oe_all_ack_q.valid |-> !oe_wt_blocked[oe_all_ack_q.tag])
-    else $error("acknowledge of a blocked write");
+  else $error("acknowledge of a blocked write");
 
   // FAILURE HOLD
   // An abort acknowledge on a write that no abort vector marked means the write failed
@@ -329,58 +342,71 @@ module mkc_order_engine_checker
     end
   end
 
-  a_failure_held : assert property (@(posedge clk) disable iff (!rst_n)
-    (failed_shown & ~tracker_held) == '0)
-    else $error("failed write %h shows its abort acknowledge on a stream that is not held",
-                failed_shown & ~tracker_held);
-  a_no_commit_after_failure : assert property (@(posedge clk) disable iff (!rst_n)
+  a_failure_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (failed_shown & ~tracker_held) == '0)
+  else
+    $error(
+        "failed write %h shows its abort acknowledge on a stream that is not held",
+        failed_shown & ~tracker_held
+    );
+  a_no_commit_after_failure :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (pick_valid && !choose_abort) |-> !doomed_now[pick_index])
-    else $error("write %0d picked for commit after an older write of its stream failed",
-                pick_index);
+  else $error("write %0d picked for commit after an older write of its stream failed", pick_index);
 
   // ABORT VECTOR
-  a_abort_vec_quiet : assert property (@(posedge clk) disable iff (!rst_n)
+  a_abort_vec_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
     !cu_all_abort.valid |-> (oe_wt_abort_vec == '0))
-    else $error("abort vector without a broadcast");
-  a_abort_vec_live : assert property (@(posedge clk) disable iff (!rst_n)
+  else $error("abort vector without a broadcast");
+  a_abort_vec_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (oe_wt_abort_vec & ~(wr_live_q & ~picked_q)) == '0)
-    else $error("abort vector marks a free or picked write");
+  else $error("abort vector marks a free or picked write");
 
   // CAPACITY
-  a_strict_fifo_room : assert property (@(posedge clk) disable iff (!rst_n)
-    strict_push |-> (32'(strict_level) < NR))
-    else $error("strict read FIFO overflow");
-  a_relaxed_fifo_room : assert property (@(posedge clk) disable iff (!rst_n)
-    relaxed_push |-> relaxed_ready)
-    else $error("relaxed read FIFO overflow");
+  a_strict_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) strict_push |-> (32'(strict_level) < NR))
+  else $error("strict read FIFO overflow");
+  a_relaxed_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n) relaxed_push |-> relaxed_ready)
+  else $error("relaxed read FIFO overflow");
 
   // NEIGHBOUR OBLIGATIONS
-  a_wr_alloc_free : assert property (@(posedge clk) disable iff (!rst_n)
+  a_wr_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
     wr_alloc_valid |-> ((32'(fe_all_wr_alloc.tag) < NW) && !wr_live_q[fe_all_wr_alloc.tag]))
-    else $error("write allocation of a live tag");
-  a_rd_alloc_free : assert property (@(posedge clk) disable iff (!rst_n)
+  else $error("write allocation of a live tag");
+  a_rd_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
     rd_alloc_valid |-> ((32'(fe_all_rd_alloc.tag) < NR) && !rd_live_q[fe_all_rd_alloc.tag]))
-    else $error("read allocation of a live tag");
-  a_drop_legal : assert property (@(posedge clk) disable iff (!rst_n)
+  else $error("read allocation of a live tag");
+  a_drop_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
     wt_oe_drop_retire.valid |-> (wr_live_q[wt_oe_drop_retire.tag] && !picked_q[wt_oe_drop_retire.tag]
                                  && !oe_wt_blocked[wt_oe_drop_retire.tag]))
-    else $error("drop of a free, picked or blocked write");
-  a_read_release_legal : assert property (@(posedge clk) disable iff (!rst_n)
+  else $error("drop of a free, picked or blocked write");
+  a_read_release_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
     rt_oe_release.valid |-> (rd_live_q[rt_oe_release.tag] && !oe_rt_blocked[rt_oe_release.tag]))
-    else $error("release of a free or blocked read");
-  a_completion_live : assert property (@(posedge clk) disable iff (!rst_n)
+  else $error("release of a free or blocked read");
+  a_completion_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
     ((wt_oe_cmp_ok_vec | wt_oe_abort_ack_vec) & ~wr_live_q) == '0)
-    else $error("completion flag on a free write");
-  a_completion_kind : assert property (@(posedge clk) disable iff (!rst_n)
+  else $error("completion flag on a free write");
+  a_completion_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (wt_oe_cmp_ok_vec & wt_oe_abort_ack_vec) == '0)
-    else $error("write both OK and to be aborted");
-  a_abort_live : assert property (@(posedge clk) disable iff (!rst_n)
+  else $error("write both OK and to be aborted");
+  a_abort_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
     cu_all_abort.valid |-> (wr_live_q[cu_all_abort.tag]
                             && (wr_stream_q[cu_all_abort.tag] == cu_all_abort.stream)))
-    else $error("abort broadcast for a free write or the wrong stream");
-  a_abort_no_alloc : assert property (@(posedge clk) disable iff (!rst_n)
+  else $error("abort broadcast for a free write or the wrong stream");
+  a_abort_no_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (cu_all_abort.valid && wr_alloc_valid) |-> (fe_all_wr_alloc.stream != cu_all_abort.stream))
-    else $error("tagged write allocated in the abort cycle of its stream");
+  else $error("tagged write allocated in the abort cycle of its stream");
 
   // WRITE BURST COUNTS
   // Every accepted write burst ends with exactly one last op, and no more bursts can wait to be
@@ -403,10 +429,15 @@ module mkc_order_engine_checker
     end
   end
 
-  a_split_after_accept : assert property (@(posedge clk) disable iff (!rst_n)
+  a_split_after_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (wburst_split_d <= wburst_accepted_d) && (wburst_accepted_d - wburst_split_d <= NW))
-    else $error("write bursts split (%0d) out of step with bursts accepted (%0d)", wburst_split_d,
-                wburst_accepted_d);
+  else
+    $error(
+        "write bursts split (%0d) out of step with bursts accepted (%0d)",
+        wburst_split_d,
+        wburst_accepted_d
+    );
 
   // READ RELEASE ORDER
   // A read burst is released only after every older burst of its AXI ID, and only a strict
@@ -461,16 +492,21 @@ module mkc_order_engine_checker
     end
   end
 
-  a_release_pending : assert property (@(posedge clk) disable iff (!rst_n)
+  a_release_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
     oe_fe_rburst_release.valid |-> !release_unknown)
-    else $error("release of read burst %0d, which is not waiting", oe_fe_rburst_release.burst);
-  a_release_id_order : assert property (@(posedge clk) disable iff (!rst_n)
+  else $error("release of read burst %0d, which is not waiting", oe_fe_rburst_release.burst);
+  a_release_id_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
     oe_fe_rburst_release.valid |-> !release_overtakes)
-    else $error("read burst %0d released ahead of an older burst of its ID", oe_fe_rburst_release.burst);
-  a_release_err_strict : assert property (@(posedge clk) disable iff (!rst_n)
+  else
+    $error("read burst %0d released ahead of an older burst of its ID", oe_fe_rburst_release.burst);
+  a_release_err_strict :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (oe_fe_rburst_release.valid && oe_fe_rburst_release.err && !release_unknown)
     |-> (!rburst_relaxed_q[release_index] || rburst_err_q[release_index]))
-    else $error("relaxed read burst %0d released with an error of its own", oe_fe_rburst_release.burst);
+  else
+    $error("relaxed read burst %0d released with an error of its own", oe_fe_rburst_release.burst);
 
   // COVER POINTS
   logic alloc_meets_retire;
@@ -492,7 +528,7 @@ module mkc_order_engine_checker
     for (int unsigned j = 0; j < NW; j++) begin
       if (wr_alloc_valid && (wr_stream_q[j] == fe_all_wr_alloc.stream)) begin
         alloc_meets_retire |= wr_live_q[j] & wr_retire[j];
-        alloc_meets_pick   |= pick_onehot[j];
+        alloc_meets_pick |= pick_onehot[j];
       end
       if ((|fence_insert) && wr_live_q[j] && (wr_stream_q[j] == fence_insert_stream)) begin
         snapshot_meets_completion |= (wt_oe_cmp_ok_vec[j] & ~cmp_ok_last_q[j]) | wr_retire[j];
@@ -511,23 +547,31 @@ module mkc_order_engine_checker
     ack_stream        = wr_stream_q[oe_all_ack_q.tag];
   end
 
-  c_alloc_at_retire : cover property (@(posedge clk) disable iff (!rst_n) alloc_meets_retire);
-  c_alloc_at_pick : cover property (@(posedge clk) disable iff (!rst_n) alloc_meets_pick);
-  c_snapshot_at_completion : cover property (@(posedge clk) disable iff (!rst_n)
-    snapshot_meets_completion);
-  c_fence_full_read_waits : cover property (@(posedge clk) disable iff (!rst_n)
-    (&fence_valid_q) && (strict_level != '0));
-  c_strict_commits_back_to_back : cover property (@(posedge clk) disable iff (!rst_n)
-    ack_strict_commit ##1 (ack_strict_commit && (ack_stream == $past(ack_stream))));
-  c_commit_abort_alternate : cover property (@(posedge clk) disable iff (!rst_n)
+  c_alloc_at_retire :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_meets_retire);
+  c_alloc_at_pick :
+  cover property (@(posedge clk) disable iff (!rst_n) alloc_meets_pick);
+  c_snapshot_at_completion :
+  cover property (@(posedge clk) disable iff (!rst_n) snapshot_meets_completion);
+  c_fence_full_read_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) (&fence_valid_q) && (strict_level != '0));
+  c_strict_commits_back_to_back :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ack_strict_commit ##1 (ack_strict_commit && (ack_stream == $past(
+      ack_stream
+  ))));
+  c_commit_abort_alternate :
+  cover property (@(posedge clk) disable iff (!rst_n)
     (oe_all_ack_q.valid && oe_all_ack_q.commit) ##1 (oe_all_ack_q.valid && !oe_all_ack_q.commit)
     ##1 (oe_all_ack_q.valid && oe_all_ack_q.commit));
-  c_lookup_at_tail_leave : cover property (@(posedge clk) disable iff (!rst_n)
-    lookup_meets_leaving_tail);
-  c_write_and_read_one_line : cover property (@(posedge clk) disable iff (!rst_n) same_cycle_line);
-  c_relaxed_behind_strict : cover property (@(posedge clk) disable iff (!rst_n)
-    strict_push && fe_all_rburst_alloc.relaxed);
-  c_abort_meets_strict_push : cover property (@(posedge clk) disable iff (!rst_n)
+  c_lookup_at_tail_leave :
+  cover property (@(posedge clk) disable iff (!rst_n) lookup_meets_leaving_tail);
+  c_write_and_read_one_line :
+  cover property (@(posedge clk) disable iff (!rst_n) same_cycle_line);
+  c_relaxed_behind_strict :
+  cover property (@(posedge clk) disable iff (!rst_n) strict_push && fe_all_rburst_alloc.relaxed);
+  c_abort_meets_strict_push :
+  cover property (@(posedge clk) disable iff (!rst_n)
     cu_all_abort.valid && strict_push && (fe_all_rburst_alloc.stream == cu_all_abort.stream));
 
 endmodule

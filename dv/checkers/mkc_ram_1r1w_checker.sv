@@ -13,12 +13,13 @@ module mkc_ram_1r1w_checker #(
   property p_no_collision;
     @(posedge clk) !(wr_en_i && rd_en_i && wr_addr_i == rd_addr_i);
   endproperty
-  assert property (p_no_collision) else $error("RAM row read and written in one cycle");
+  assert property (p_no_collision)
+  else $error("RAM row read and written in one cycle");
 
 endmodule
 
 bind mkc_ram_1r1w mkc_ram_1r1w_checker #(
-  .ADDR_W (ADDR_W)
+  .ADDR_W(ADDR_W)
 ) u_checker (
   .clk       (clk),
   .wr_en_i   (wr_en_i),

@@ -115,7 +115,7 @@ module mkc_iocu_inject #(
   parameter int unsigned NUM_RD_TRACKERS = 96
 );
 
-  localparam int unsigned ROWS   = 512 / DATA_WIDTH;
+  localparam int unsigned ROWS = 512 / DATA_WIDTH;
   localparam int unsigned WORD_W = DATA_WIDTH + (DATA_WIDTH / 64) * 8;
 
   typedef logic [WORD_W-1:0] word_t;
@@ -146,8 +146,8 @@ module mkc_iocu_inject #(
   function automatic void mkc_tb_inject_rbuf(int read_tracker_index, int row, int bit_a,
                                              int bit_b = -1);
     check_target(read_tracker_index, row, NUM_RD_TRACKERS, "rbuf");
-    u_rd_tracker.u_buffer.u_ram.u_ram_inject.arm(read_tracker_index, row, ROWS,
-                                                 flip_mask(bit_a, bit_b));
+    u_rd_tracker.u_buffer.u_ram.u_ram_inject.arm(read_tracker_index, row, ROWS, flip_mask(
+                                                 bit_a, bit_b));
   endfunction
 
   function automatic int unsigned mkc_tb_wbuf_injected();

@@ -136,95 +136,111 @@ module mkc_rd_tracker_checker
 
   // R CHANNEL
   property p_r_stable;
-    @(posedge clk) disable iff (!rst_n)
-      axi_rvalid && !axi_rready |=> axi_rvalid
-                                    && $stable({axi_rid, axi_rdata, axi_rresp, axi_rlast, axi_ruser});
+    @(posedge clk) disable iff (!rst_n) axi_rvalid && !axi_rready |=> axi_rvalid && $stable(
+        {axi_rid, axi_rdata, axi_rresp, axi_rlast, axi_ruser}
+    );
   endproperty
-  assert property (p_r_stable) else $error("R beat changed while stalled");
+  assert property (p_r_stable)
+  else $error("R beat changed while stalled");
 
   property p_rlast_exact;
     @(posedge clk) disable iff (!rst_n) r_fire |-> axi_rlast == r_last_expected;
   endproperty
-  assert property (p_rlast_exact) else $error("RLAST not on the last beat of burst %0d", r_burst);
+  assert property (p_rlast_exact)
+  else $error("RLAST not on the last beat of burst %0d", r_burst);
 
   property p_no_extra_beat;
     @(posedge clk) disable iff (!rst_n) r_fire |-> burst_live[r_burst] && !r_beyond_end;
   endproperty
-  assert property (p_no_extra_beat) else $error("R beat for finished burst %0d", r_burst);
+  assert property (p_no_extra_beat)
+  else $error("R beat for finished burst %0d", r_burst);
 
   property p_rid_matches;
     @(posedge clk) disable iff (!rst_n) r_fire |-> axi_rid == burst_id[r_burst];
   endproperty
-  assert property (p_rid_matches) else $error("RID differs from the AR of burst %0d", r_burst);
+  assert property (p_rid_matches)
+  else $error("RID differs from the AR of burst %0d", r_burst);
 
   property p_id_order;
     @(posedge clk) disable iff (!rst_n) r_fire |-> !r_older_open;
   endproperty
-  assert property (p_id_order) else $error("burst %0d overtook an older burst of its ID", r_burst);
+  assert property (p_id_order)
+  else $error("burst %0d overtook an older burst of its ID", r_burst);
 
   property p_r_queue_room;
     @(posedge clk) disable iff (!rst_n) r_push |-> r_push_ready;
   endproperty
-  assert property (p_r_queue_room) else $error("R output FIFO overflow");
+  assert property (p_r_queue_room)
+  else $error("R output FIFO overflow");
 
   // REQUESTS AND TAGS
   property p_no_blocked_request;
     @(posedge clk) disable iff (!rst_n) (rt_fp_req_vec & oe_rt_blocked) == '0;
   endproperty
-  assert property (p_no_blocked_request) else $error("request from a blocked read");
+  assert property (p_no_blocked_request)
+  else $error("request from a blocked read");
 
   property p_no_timed_out_request;
     @(posedge clk) disable iff (!rst_n) (rt_fp_req_vec & tag_timed_out) == '0;
   endproperty
-  assert property (p_no_timed_out_request) else $error("request from a timed-out read");
+  assert property (p_no_timed_out_request)
+  else $error("request from a timed-out read");
 
   property p_request_live;
     @(posedge clk) disable iff (!rst_n) (rt_fp_req_vec & ~tag_live) == '0;
   endproperty
-  assert property (p_request_live) else $error("request from a free tag");
+  assert property (p_request_live)
+  else $error("request from a free tag");
 
   property p_tag_offer_free;
     @(posedge clk) disable iff (!rst_n) rt_fe_tag_free_valid |-> !tag_live[rt_fe_tag_free_idx];
   endproperty
-  assert property (p_tag_offer_free) else $error("live tag %0d offered", rt_fe_tag_free_idx);
+  assert property (p_tag_offer_free)
+  else $error("live tag %0d offered", rt_fe_tag_free_idx);
 
   property p_tag_alloc_free;
     @(posedge clk) disable iff (!rst_n)
       fe_all_rd_alloc.valid && fe_all_rd_alloc.has_tag |-> !tag_live[fe_all_rd_alloc.tag];
   endproperty
-  assert property (p_tag_alloc_free) else $error("tag %0d reused while live", fe_all_rd_alloc.tag);
+  assert property (p_tag_alloc_free)
+  else $error("tag %0d reused while live", fe_all_rd_alloc.tag);
 
   property p_release_once;
     @(posedge clk) disable iff (!rst_n)
       rt_oe_release.valid |-> tag_live[rt_oe_release.tag] && !tag_released[rt_oe_release.tag];
   endproperty
-  assert property (p_release_once) else $error("release of tag %0d not in flight", rt_oe_release.tag);
+  assert property (p_release_once)
+  else $error("release of tag %0d not in flight", rt_oe_release.tag);
 
   property p_read_ready_line;
     @(posedge clk) disable iff (!rst_n)
       read_done.valid |-> tag_live[read_done.tag] && !tag_read_out[read_done.tag]
                           && (tag_released[read_done.tag] || tag_timed_out[read_done.tag]);
   endproperty
-  assert property (p_read_ready_line) else $error("tag %0d read before its data", read_done.tag);
+  assert property (p_read_ready_line)
+  else $error("tag %0d read before its data", read_done.tag);
 
   // BURST ENTRIES AND INPUT RULES
   property p_burst_offer_free;
     @(posedge clk) disable iff (!rst_n) rt_fe_burst_free_valid |-> !burst_live[rt_fe_burst_free_idx];
   endproperty
-  assert property (p_burst_offer_free) else $error("live burst entry offered");
+  assert property (p_burst_offer_free)
+  else $error("live burst entry offered");
 
   property p_line_of_live_burst;
     @(posedge clk) disable iff (!rst_n)
       fe_all_rd_alloc.valid |-> burst_live[fe_all_rd_alloc.burst]
                                 && !burst_split_done[fe_all_rd_alloc.burst];
   endproperty
-  assert property (p_line_of_live_burst) else $error("line op for a burst not accepted earlier");
+  assert property (p_line_of_live_burst)
+  else $error("line op for a burst not accepted earlier");
 
   property p_untagged_suffix;
     @(posedge clk) disable iff (!rst_n)
       fe_all_rd_alloc.valid && fe_all_rd_alloc.has_tag |-> !burst_untagged[fe_all_rd_alloc.burst];
   endproperty
-  assert property (p_untagged_suffix) else $error("tagged line after an untagged one in a burst");
+  assert property (p_untagged_suffix)
+  else $error("tagged line after an untagged one in a burst");
 
   property p_line_beats;
     @(posedge clk) disable iff (!rst_n)
@@ -232,15 +248,19 @@ module mkc_rd_tracker_checker
                                 && (ROWS > 1 || (fe_all_rd_alloc.beats_second == '0
                                                  && !fe_all_rd_alloc.first_row));
   endproperty
-  assert property (p_line_beats) else $error("line op with a bad beat split");
+  assert property (p_line_beats)
+  else $error("line op with a bad beat split");
 
   logic unused_fields;
   assign unused_fields = ^{fe_all_rburst_alloc, fe_all_rd_alloc};
 
   property p_id_tail_unique;
-    @(posedge clk) disable iff (!rst_n) fe_all_rburst_alloc.valid |-> $onehot0(id_match);
+    @(posedge clk) disable iff (!rst_n) fe_all_rburst_alloc.valid |-> $onehot0(
+        id_match
+    );
   endproperty
-  assert property (p_id_tail_unique) else $error("two tail bursts for one ID");
+  assert property (p_id_tail_unique)
+  else $error("two tail bursts for one ID");
 
 endmodule
 

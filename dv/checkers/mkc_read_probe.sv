@@ -14,7 +14,7 @@ module mkc_read_probe
   input mkc_tag_event_t     fp_all_rd_req_sent
 );
 
-  localparam int unsigned NR     = NUM_RD_TRACKERS;
+  localparam int unsigned NR = NUM_RD_TRACKERS;
   localparam int unsigned STAGES = 8;
 
   // STAGES
@@ -89,7 +89,7 @@ module mkc_read_probe
         tag_burst[int'(fp_all_rd_req_sent.tag)] = -1;
         if (b >= 0 && tracked[b] && !seen[b][STAGES]) begin
           stamp(b, STAGES);
-          for (int s = 0; s < int'(STAGES); s++) total[s] += mark[b][s + 1] - mark[b][s];
+          for (int s = 0; s < int'(STAGES); s++) total[s] += mark[b][s+1] - mark[b][s];
           bursts++;
           tracked[b] = 1'b0;
         end
@@ -122,7 +122,7 @@ module mkc_read_probe
 endmodule
 
 bind mkc_iocu mkc_read_probe #(
-  .NUM_RD_TRACKERS (NUM_RD_TRACKERS)
+  .NUM_RD_TRACKERS(NUM_RD_TRACKERS)
 ) u_read_probe (
   .clk                  (clk),
   .rst_n                (rst_n),

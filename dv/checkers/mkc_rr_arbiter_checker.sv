@@ -10,24 +10,29 @@ module mkc_rr_arbiter_checker #(
 );
 
   property p_grant_onehot;
-    @(posedge clk) disable iff (!rst_n) valid_o |-> $onehot(grant_o);
+    @(posedge clk) disable iff (!rst_n) valid_o |-> $onehot(
+        grant_o
+    );
   endproperty
-  assert property (p_grant_onehot) else $error("arbiter grant not one-hot");
+  assert property (p_grant_onehot)
+  else $error("arbiter grant not one-hot");
 
   property p_grant_requested;
     @(posedge clk) disable iff (!rst_n) (grant_o & ~req_i) == '0;
   endproperty
-  assert property (p_grant_requested) else $error("arbiter granted an idle input");
+  assert property (p_grant_requested)
+  else $error("arbiter granted an idle input");
 
   property p_valid_matches;
     @(posedge clk) disable iff (!rst_n) valid_o == (req_i != '0);
   endproperty
-  assert property (p_valid_matches) else $error("arbiter valid does not match requests");
+  assert property (p_valid_matches)
+  else $error("arbiter valid does not match requests");
 
 endmodule
 
 bind mkc_rr_arbiter mkc_rr_arbiter_checker #(
-  .N (N)
+  .N(N)
 ) u_checker (
   .clk     (clk),
   .rst_n   (rst_n),

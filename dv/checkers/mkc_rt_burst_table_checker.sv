@@ -22,18 +22,21 @@ module mkc_rt_burst_table_checker
   localparam int unsigned NRD = NUM_RD_TRACKERS;
 
   // ENTRY REUSE
-  alloc_free_entry: assert property (@(posedge clk) disable iff (!rst_n)
+  alloc_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fe_all_rburst_alloc.valid |-> (32'(fe_all_rburst_alloc.burst) < NRD)
                                   && !live_q[fe_all_rburst_alloc.burst]);
-  retire_live_entry: assert property (@(posedge clk) disable iff (!rst_n)
+  retire_live_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
     rp_bt_burst_retire.valid |-> (32'(rp_bt_burst_retire.tag) < NRD)
                                  && live_q[rp_bt_burst_retire.tag]);
-  op_live_entry: assert property (@(posedge clk) disable iff (!rst_n)
+  op_live_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fe_all_rd_alloc.valid |-> (32'(fe_all_rd_alloc.burst) < NRD) && live_q[fe_all_rd_alloc.burst]);
 
   // UNTAGGED BEATS
   // Beats of untagged ops since the burst started or last picked an untagged line.
-  int unsigned beats_model [NRD];
+  int unsigned beats_model[NRD];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,7 +60,8 @@ module mkc_rt_burst_table_checker
   end
 
   for (genvar b = 0; b < NRD; b++) begin : g_entry
-    untagged_beats: assert property (@(posedge clk) disable iff (!rst_n)
+    untagged_beats :
+    assert property (@(posedge clk) disable iff (!rst_n)
       untagged_q[b] |-> 32'(untagged_beats_q[b]) == beats_model[b]);
   end
 
@@ -73,8 +77,8 @@ module mkc_rt_burst_table_checker
     end
   end
 
-  stream_busy: assert property (@(posedge clk) disable iff (!rst_n)
-    bt_stream_busy == busy_model);
+  stream_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) bt_stream_busy == busy_model);
 
 endmodule
 

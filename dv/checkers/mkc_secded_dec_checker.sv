@@ -6,7 +6,7 @@ module mkc_secded_dec_checker (
 
   always_comb begin
     assert (!(single_o && double_o))
-      else $error("decoder flags one and two errors at once");
+    else $error("decoder flags one and two errors at once");
   end
 
 endmodule

@@ -11,16 +11,21 @@ module mkc_skid_buffer_checker #(
 );
 
   property p_out_hold;
-    @(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && $stable(out_data);
+    @(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid && $stable(
+        out_data
+    );
   endproperty
-  assert property (p_out_hold) else $error("skid output dropped or changed while stalled");
+  assert property (p_out_hold)
+  else $error("skid output dropped or changed while stalled");
 
   // A stall on the output reaches the input one cycle later, never sooner.
   property p_ready_after_free;
-    @(posedge clk) disable iff (!rst_n) !out_valid && $past(rst_n) |=> in_ready;
+    @(posedge clk) disable iff (!rst_n) !out_valid && $past(
+        rst_n
+    ) |=> in_ready;
   endproperty
-  assert property (p_ready_after_free) else $error("skid buffer not ready after draining");
+  assert property (p_ready_after_free)
+  else $error("skid buffer not ready after draining");
 
   // No transfer is taken while the logic behind the buffer is in reset. Sampled on the
   // falling edge because flops without a reset edge hold random values until the first
@@ -28,12 +33,13 @@ module mkc_skid_buffer_checker #(
   property p_not_ready_in_reset;
     @(negedge clk) !rst_n |-> !in_ready;
   endproperty
-  assert property (p_not_ready_in_reset) else $error("skid buffer ready during reset");
+  assert property (p_not_ready_in_reset)
+  else $error("skid buffer ready during reset");
 
 endmodule
 
 bind mkc_skid_buffer mkc_skid_buffer_checker #(
-  .WIDTH (WIDTH)
+  .WIDTH(WIDTH)
 ) u_checker (
   .clk       (clk),
   .rst_n     (rst_n),

@@ -31,11 +31,11 @@ module mkc_wr_tracker_checker
 
   // A record holds one accepted write burst until its B handshake. At most the table size plus
   // the two B output registers can owe a B, so 256 records wrap onto a live one only if a B is lost.
-  localparam int unsigned RECORDS  = 256;
+  localparam int unsigned RECORDS = 256;
   localparam int unsigned RECORD_W = $clog2(RECORDS);
-  localparam int unsigned NUM_IDS  = 1 << ID_W;
+  localparam int unsigned NUM_IDS = 1 << ID_W;
 
-  typedef logic [RECORD_W-1:0]     record_t;
+  typedef logic [RECORD_W-1:0] record_t;
   typedef logic [MAX_TRACKERS-1:0] tag_vec_t;
 
   // TAG SHADOW
@@ -280,111 +280,137 @@ module mkc_wr_tracker_checker
   end
 
   // AXI B HANDSHAKE
-  a_b_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    axi_bvalid && !axi_bready |=> axi_bvalid && $stable(axi_bid) && $stable(axi_bresp))
-    else $error("B changed or dropped before bready");
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    axi_bvalid && !axi_bready |=> axi_bvalid && $stable(
+      axi_bid
+  ) && $stable(
+      axi_bresp
+  ))
+  else $error("B changed or dropped before bready");
 
   // B ORDER AND CONTENT
-  a_b_owed: assert property (@(posedge clk) disable iff (!rst_n) b_new |-> b_found)
-    else $error("B for ID %0h with no burst owing one", axi_bid);
+  a_b_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) b_new |-> b_found)
+  else $error("B for ID %0h with no burst owing one", axi_bid);
 
-  a_b_after_wlast: assert property (@(posedge clk) disable iff (!rst_n)
-    b_new && b_found |-> b_complete)
-    else $error("B for ID %0h before the WLAST of its oldest burst", axi_bid);
+  a_b_after_wlast :
+  assert property (@(posedge clk) disable iff (!rst_n) b_new && b_found |-> b_complete)
+  else $error("B for ID %0h before the WLAST of its oldest burst", axi_bid);
 
-  a_b_late_retired: assert property (@(posedge clk) disable iff (!rst_n)
+  a_b_late_retired :
+  assert property (@(posedge clk) disable iff (!rst_n)
     b_new && b_found && rec_late_q[b_record] |-> b_retired)
-    else $error("late B for ID %0h before every line retired", axi_bid);
+  else $error("late B for ID %0h before every line retired", axi_bid);
 
-  a_b_resp: assert property (@(posedge clk) disable iff (!rst_n)
-    b_new && b_found |-> b_resp_ok)
-    else $error("B for ID %0h has response %0d", axi_bid, axi_bresp);
+  a_b_resp :
+  assert property (@(posedge clk) disable iff (!rst_n) b_new && b_found |-> b_resp_ok)
+  else $error("B for ID %0h has response %0d", axi_bid, axi_bresp);
 
-  a_record_space: assert property (@(posedge clk) disable iff (!rst_n)
+  a_record_space :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fe_all_wburst_alloc.valid |-> !rec_live_q[serial_q])
-    else $error("more than %0d bursts owe a B", RECORDS);
+  else $error("more than %0d bursts owe a B", RECORDS);
 
-  a_burst_reuse: assert property (@(posedge clk) disable iff (!rst_n)
-    fe_all_wburst_alloc.valid |-> old_finished)
-    else $error("burst entry %0d reallocated before its lines retired", fe_all_wburst_alloc.burst);
+  a_burst_reuse :
+  assert property (@(posedge clk) disable iff (!rst_n) fe_all_wburst_alloc.valid |-> old_finished)
+  else $error("burst entry %0d reallocated before its lines retired", fe_all_wburst_alloc.burst);
 
   // TAG LIFE
-  a_tag_alloc_free: assert property (@(posedge clk) disable iff (!rst_n)
+  a_tag_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fe_all_wr_alloc.valid && fe_all_wr_alloc.has_tag |-> !tag_live_q[fe_all_wr_alloc.tag])
-    else $error("tag %0d allocated while live", fe_all_wr_alloc.tag);
+  else $error("tag %0d allocated while live", fe_all_wr_alloc.tag);
 
-  a_tag_offer_free: assert property (@(posedge clk) disable iff (!rst_n)
+  a_tag_offer_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
     wt_fe_tag_free_valid |-> !tag_live_q[wt_fe_tag_free_idx])
-    else $error("tag %0d offered while live", wt_fe_tag_free_idx);
+  else $error("tag %0d offered while live", wt_fe_tag_free_idx);
 
-  a_ack_live: assert property (@(posedge clk) disable iff (!rst_n)
+  a_ack_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
     oe_all_ack_q.valid |-> tag_live_q[oe_all_ack_q.tag])
-    else $error("tag %0d retired by acknowledge while not live", oe_all_ack_q.tag);
+  else $error("tag %0d retired by acknowledge while not live", oe_all_ack_q.tag);
 
-  a_drop_live: assert property (@(posedge clk) disable iff (!rst_n)
+  a_drop_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
     wt_oe_drop_retire.valid |-> tag_live_q[wt_oe_drop_retire.tag])
-    else $error("tag %0d drop retired while not live", wt_oe_drop_retire.tag);
+  else $error("tag %0d drop retired while not live", wt_oe_drop_retire.tag);
 
-  a_retire_once: assert property (@(posedge clk) disable iff (!rst_n)
+  a_retire_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
     oe_all_ack_q.valid && wt_oe_drop_retire.valid |-> oe_all_ack_q.tag != wt_oe_drop_retire.tag)
-    else $error("tag %0d retired twice in one cycle", oe_all_ack_q.tag);
+  else $error("tag %0d retired twice in one cycle", oe_all_ack_q.tag);
 
-  a_drop_allowed: assert property (@(posedge clk) disable iff (!rst_n)
+  a_drop_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n)
     wt_oe_drop_retire.valid |-> (tag_aborted_q[wt_oe_drop_retire.tag] ||
                                  tag_unsent_timeout_q[wt_oe_drop_retire.tag]) &&
                                 tag_wline_q[wt_oe_drop_retire.tag] &&
                                 !tag_sent_q[wt_oe_drop_retire.tag] &&
                                 !blocked_vec[wt_oe_drop_retire.tag])
-    else $error("tag %0d drop retired while sent, blocked, neither aborted nor timed out, or W not in",
-                wt_oe_drop_retire.tag);
+  else
+    $error(
+        "tag %0d drop retired while sent, blocked, neither aborted nor timed out, or W not in",
+        wt_oe_drop_retire.tag
+    );
 
-  a_ack_held: assert property (@(posedge clk) disable iff (!rst_n)
+  a_ack_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
     oe_all_ack_q.valid |-> (oe_all_ack_q.commit ? cmp_ok_q[oe_all_ack_q.tag] :
                                                   abort_ack_q[oe_all_ack_q.tag]))
-    else $error("acknowledge of tag %0d without a matching completion", oe_all_ack_q.tag);
+  else $error("acknowledge of tag %0d without a matching completion", oe_all_ack_q.tag);
 
   // REQUESTS
-  a_req_after_wline: assert property (@(posedge clk) disable iff (!rst_n)
+  a_req_after_wline :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (req_vec & ~(tag_wline_q & tag_live_q)) == '0)
-    else $error("write requests before its W line is in");
+  else $error("write requests before its W line is in");
 
-  a_req_blocked: assert property (@(posedge clk) disable iff (!rst_n)
+  a_req_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (req_vec & (blocked_vec | tag_aborted_q | tag_unsent_timeout_q)) == '0)
-    else $error("write requests while blocked, aborted or timed out");
+  else $error("write requests while blocked, aborted or timed out");
 
-  a_req_once: assert property (@(posedge clk) disable iff (!rst_n) (req_vec & tag_sent_q) == '0)
-    else $error("write requests again after it was sent");
+  a_req_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (req_vec & tag_sent_q) == '0)
+  else $error("write requests again after it was sent");
 
-  a_sent_requested: assert property (@(posedge clk) disable iff (!rst_n)
+  a_sent_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fp_all_wr_req_sent.valid && !fp_all_wr_req_sent.resend |-> req_vec[fp_all_wr_req_sent.tag])
-    else $error("tag %0d sent without a request", fp_all_wr_req_sent.tag);
+  else $error("tag %0d sent without a request", fp_all_wr_req_sent.tag);
 
-  a_wline_alloc: assert property (@(posedge clk) disable iff (!rst_n)
+  a_wline_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
     fe_wt_wline.valid && fe_wt_wline.has_tag |->
       tag_live_q[fe_wt_wline.tag] ||
       (fe_all_wr_alloc.valid && fe_all_wr_alloc.has_tag && fe_all_wr_alloc.tag == fe_wt_wline.tag))
-    else $error("W line for tag %0d that is not allocated", fe_wt_wline.tag);
+  else $error("W line for tag %0d that is not allocated", fe_wt_wline.tag);
 
   // LINE STATE
-  a_cmp_exclusive: assert property (@(posedge clk) disable iff (!rst_n)
-    (cmp_ok_vec & abort_ack_vec) == '0)
-    else $error("tag holds both an OK completion and an abort acknowledge");
+  a_cmp_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) (cmp_ok_vec & abort_ack_vec) == '0)
+  else $error("tag holds both an OK completion and an abort acknowledge");
 
-  a_data_sent_only: assert property (@(posedge clk) disable iff (!rst_n)
+  a_data_sent_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
     ((data_vec | cmp_ok_vec | abort_ack_vec) & ~(tag_sent_q & tag_live_q)) == '0)
-    else $error("data or completion state on a tag never sent");
+  else $error("data or completion state on a tag never sent");
 
-  a_wait_ready: assert property (@(posedge clk) disable iff (!rst_n)
+  a_wait_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (wait_vec & ~(tag_wline_q & tag_live_q)) == '0)
-    else $error("timeout watch on a tag without its W line");
+  else $error("timeout watch on a tag without its W line");
 
-  a_wait_unanswered: assert property (@(posedge clk) disable iff (!rst_n)
-    (wait_vec & tag_unsent_timeout_q) == '0)
-    else $error("timeout watch on a tag that already timed out");
+  a_wait_unanswered :
+  assert property (@(posedge clk) disable iff (!rst_n) (wait_vec & tag_unsent_timeout_q) == '0)
+  else $error("timeout watch on a tag that already timed out");
 
-  a_timeout_waiting: assert property (@(posedge clk) disable iff (!rst_n)
+  a_timeout_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
     cu_wt_timeout.valid |-> wait_vec[cu_wt_timeout.tag])
-    else $error("timeout for tag %0d that is not waiting", cu_wt_timeout.tag);
+  else $error("timeout for tag %0d that is not waiting", cu_wt_timeout.tag);
 
   // UNUSED FIELDS
   logic unused_fields;

@@ -11,7 +11,7 @@ module fakeregfile_64x64 (
   output logic [63:0] rdata_out
 );
 
-  logic [63:0] memory [64];
+  logic [63:0] memory[64];
 
   always_ff @(posedge wclk) begin
     if (wen_in) begin

@@ -269,4 +269,8 @@ fi
 if (( nobuild > 0 )); then
   echo "FAIL mutants: $nobuild rows that do not build, to be removed from the table"
 fi
-(( errors == 0 && unwaived == 0 && gone == 0 && nobuild == 0 )) && [[ -z $base_failed ]]
+if (( errors == 0 && unwaived == 0 && gone == 0 && nobuild == 0 )) && [[ -z $base_failed ]]; then
+  echo "PASS mutants: $killed killed, ${#waived[@]} waived"
+else
+  exit 1
+fi

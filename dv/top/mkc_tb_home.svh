@@ -154,8 +154,11 @@ class mkc_tb_home;
       if (apply_ack(ack, now, 0)) acks_applied_at_reset++;
     end
     foreach (txns[tag]) begin
-      if (txns[tag].completed && memory.is_blocked(txns[tag].line_addr) &&
-          memory.get(txns[tag].line_addr).blocked_tag == tag) begin
+      if (txns[tag].completed && memory.is_blocked(
+              txns[tag].line_addr
+          ) && memory.get(
+              txns[tag].line_addr
+          ).blocked_tag == tag) begin
         memory.restore(txns[tag].line_addr);
       end
     end
@@ -180,7 +183,7 @@ class mkc_tb_home;
       bridge_credits[counter] = 0;
       handout_left[counter]   = 0;
       credit_returns[counter].delete();
-      credit_out[counter]     = 0;
+      credit_out[counter] = 0;
     end
     flit_tag    = -1;
     rxreq_valid = 0;
@@ -192,7 +195,7 @@ class mkc_tb_home;
     int position;
     message.order = message_order++;
     position = out_queue[channel].size();
-    while (position > 0 && out_queue[channel][position - 1].due > message.due) position--;
+    while (position > 0 && out_queue[channel][position-1].due > message.due) position--;
     out_queue[channel].insert(position, message);
   endfunction
 
@@ -327,7 +330,8 @@ class mkc_tb_home;
     ref_model.fabric_request(write_lane, req, now);
     if (req.reserved) begin
       if (reserved_grants[slice] <= 0) begin
-        mkc_tb_error($sformatf("resend of tag %0d to slice %0d without a credit grant", tag, slice));
+        mkc_tb_error($sformatf("resend of tag %0d to slice %0d without a credit grant", tag, slice
+                     ));
       end else begin
         reserved_grants[slice]--;
       end
@@ -356,8 +360,11 @@ class mkc_tb_home;
     txn.plan      = plan;
 
     // refusal
-    if (!req.reserved && (plan != null && plan.refuse || mkc_tb_chance(cfg.retry_permille) ||
-                          take_refusal(txn.line_addr))) begin
+    if (!req.reserved && (plan != null && plan.refuse || mkc_tb_chance(
+            cfg.retry_permille
+        ) || take_refusal(
+            txn.line_addr
+        ))) begin
       if (refuse(txn, now)) return;
     end
 
@@ -367,12 +374,17 @@ class mkc_tb_home;
         tag_waits++;
         tag_waiters[tag] = txn;
         if (cfg.verbose > 0) begin
-          mkc_tb_note($sformatf("request on tag %0d waits for the acknowledge of line 0x%0h", tag,
-                                txns[tag].line_addr));
+          mkc_tb_note(
+              $sformatf(
+              "request on tag %0d waits for the acknowledge of line 0x%0h", tag, txns[tag].line_addr
+              ));
         end
       end else begin
-        mkc_tb_error($sformatf("request on tag %0d while the home still holds its transaction on line 0x%0h without an acknowledge",
-                               tag, txns[tag].line_addr));
+        mkc_tb_error($sformatf(
+                     "request on tag %0d while the home still holds its transaction on line 0x%0h without an acknowledge",
+                     tag,
+                     txns[tag].line_addr
+                     ));
       end
       return;
     end
@@ -383,11 +395,16 @@ class mkc_tb_home;
   // the port, a read until the cycle after its last data flit.
   function void check_line_free(int tag, longint line, longint now);
     if (line_busy.exists(line)) begin
-      mkc_tb_error($sformatf("home: request tag %0d on line 0x%0h while tag %0d is in flight there",
-                             tag, line, line_busy[line]));
+      mkc_tb_error($sformatf(
+                   "home: request tag %0d on line 0x%0h while tag %0d is in flight there",
+                   tag,
+                   line,
+                   line_busy[line]
+                   ));
     end else if (line_free_from.exists(line) && now < line_free_from[line]) begin
-      mkc_tb_error($sformatf("home: request tag %0d on line 0x%0h in the cycle of the last read flit",
-                             tag, line));
+      mkc_tb_error(
+          $sformatf(
+          "home: request tag %0d on line 0x%0h in the cycle of the last read flit", tag, line));
     end
     line_busy[line] = tag;
   endfunction
@@ -436,10 +453,13 @@ class mkc_tb_home;
   function bit refuse(mkc_tb_home_txn txn, longint now);
     longint retry_due;
     longint grant_due;
-    if (!free_slot(0, now + (cfg.grant_first ? 2 : 1), now + cfg.refuse_delay_max, retry_due)) return 0;
+    if (!free_slot(0, now + (cfg.grant_first ? 2 : 1), now + cfg.refuse_delay_max, retry_due))
+      return 0;
     if (cfg.grant_first) begin
       if (!free_slot(1, now + 1, retry_due - 1, grant_due)) return 0;
-    end else if (!free_slot(1, retry_due + cfg.credit_grant_min, retry_due + cfg.credit_grant_max, grant_due)) begin
+    end else if (!free_slot(
+            1, retry_due + cfg.credit_grant_min, retry_due + cfg.credit_grant_max, grant_due
+        )) begin
       return 0;
     end
     slot_taken[0][retry_due] = 1;
@@ -463,8 +483,10 @@ class mkc_tb_home;
     txns[txn.tag] = txn;
     if (txn.is_write) begin
       bit late;
-      push_message(0, new_message(HOME_GRANT, now + mkc_tb_range(cfg.grant_delay_min, cfg.grant_delay_max),
-                                  slice, txn.tag));
+      push_message(
+          0, new_message(
+          HOME_GRANT, now + mkc_tb_range(cfg.grant_delay_min, cfg.grant_delay_max), slice, txn.tag
+          ));
       txn.cmp_due = now + mkc_tb_range(cfg.wr_latency_min[slice], cfg.wr_latency_max[slice]);
       txn.status  = FAB_OK;
       if (mkc_tb_chance(cfg.cmp_error_permille)) begin
@@ -481,7 +503,8 @@ class mkc_tb_home;
         late        = 0;
       end
       late = late || override_write(txn, now);
-      if (txn.dropped || late) ref_model.response_delayed(txn.tag, txn.dropped ? -1 : txn.cmp_due, now);
+      if (txn.dropped || late)
+        ref_model.response_delayed(txn.tag, txn.dropped ? -1 : txn.cmp_due, now);
     end else begin
       longint due = now + mkc_tb_range(cfg.rd_latency_min[slice], cfg.rd_latency_max[slice]);
       if (rd_latency_line.exists(txn.line_addr)) begin
@@ -520,8 +543,9 @@ class mkc_tb_home;
   endfunction
 
   function void queue_completion(mkc_tb_home_txn txn, longint now);
-    mkc_tb_home_msg message = new_message(HOME_COMPLETION, (txn.cmp_due > now + 1) ? txn.cmp_due : now + 1,
-                                          txn.slice, txn.tag);
+    mkc_tb_home_msg message = new_message(
+        HOME_COMPLETION, (txn.cmp_due > now + 1) ? txn.cmp_due : now + 1, txn.slice, txn.tag
+    );
     message.status = txn.status;
     message.txn    = txn;
     push_message(1, message);
@@ -574,17 +598,25 @@ class mkc_tb_home;
       end
       flit_tag = (row == 0) ? tag : -1;
     end
-    if (!txns.exists(tag) || !txns[tag].is_write || !txns[tag].granted || txns[tag].grant_cycle >= now) begin
+    if (!txns.exists(
+            tag
+        ) || !txns[tag].is_write || !txns[tag].granted || txns[tag].grant_cycle >= now) begin
       mkc_tb_error($sformatf("data flit for tag %0d without a data-buffer grant", tag));
       return;
     end
     txn = txns[tag];
     if (int'(txdat.slice) != txn.slice) begin
-      mkc_tb_error($sformatf("data flit of tag %0d names slice %0d, the request went to %0d",
-                             tag, txdat.slice, txn.slice));
+      mkc_tb_error($sformatf(
+                   "data flit of tag %0d names slice %0d, the request went to %0d",
+                   tag,
+                   txdat.slice,
+                   txn.slice
+                   ));
     end
     if (row != txn.rows_received || row >= cfg.rows_per_line) begin
-      mkc_tb_error($sformatf("data flit of tag %0d is row %0d, expected row %0d", tag, row, txn.rows_received));
+      mkc_tb_error($sformatf(
+                   "data flit of tag %0d is row %0d, expected row %0d", tag, row, txn.rows_received
+                   ));
       return;
     end
     if (txdat.last != (row == cfg.rows_per_line - 1)) begin
@@ -595,7 +627,7 @@ class mkc_tb_home;
       txn.mask[row * cfg.row_bytes + lane]            = txdat_mask[lane];
     end
     for (int chunk = 0; chunk < cfg.row_bytes / 8; chunk++) begin
-      txn.poison[row * (cfg.row_bytes / 8) + chunk] = txdat_poison[chunk];
+      txn.poison[row*(cfg.row_bytes/8)+chunk] = txdat_poison[chunk];
     end
     txn.rows_received++;
     if (txn.rows_received == cfg.rows_per_line) begin
@@ -620,8 +652,12 @@ class mkc_tb_home;
       mkc_tb_error($sformatf("second acknowledge for tag %0d", tag));
     end else begin
       if (int'(txrsp.slice) != txns[tag].slice) begin
-        mkc_tb_error($sformatf("acknowledge of tag %0d names slice %0d, the request went to %0d",
-                               tag, txrsp.slice, txns[tag].slice));
+        mkc_tb_error($sformatf(
+                     "acknowledge of tag %0d names slice %0d, the request went to %0d",
+                     tag,
+                     txrsp.slice,
+                     txns[tag].slice
+                     ));
       end
       slice = txns[tag].slice;
       txns[tag].ack_received = 1;
@@ -633,7 +669,8 @@ class mkc_tb_home;
     apply_cycle = now + mkc_tb_range(0, cfg.ack_delay_max) + cfg.ack_slice_delay[slice];
     for (int position = ack_pipe.size() - 1; position >= 0; position--) begin
       if (cfg.ack_order_per_slice && ack_pipe[position].slice != slice) continue;
-      if (ack_pipe[position].apply_cycle > apply_cycle) apply_cycle = ack_pipe[position].apply_cycle;
+      if (ack_pipe[position].apply_cycle > apply_cycle)
+        apply_cycle = ack_pipe[position].apply_cycle;
       break;
     end
     ack.apply_cycle = apply_cycle;
@@ -678,7 +715,11 @@ class mkc_tb_home;
   endfunction
 
   function void wake_line(longint line, longint now);
-    while (waiters.exists(line) && !memory.is_blocked(line)) begin
+    while (waiters.exists(
+        line
+    ) && !memory.is_blocked(
+        line
+    )) begin
       mkc_tb_home_txn txn = waiters[line].pop_front();
       if (waiters[line].size() == 0) waiters.delete(line);
       accept(txn, now);
@@ -705,7 +746,7 @@ class mkc_tb_home;
     if (pick < 0) return;
     message = out_queue[channel][pick];
     out_queue[channel].delete(pick);
-    txn     = message.txn;
+    txn = message.txn;
     rx_credits[channel]--;
     case (message.kind)
       HOME_GRANT: begin
@@ -739,8 +780,14 @@ class mkc_tb_home;
       end
       HOME_COMPLETION: begin
         if (memory.is_blocked(txn.line_addr)) begin
-          mkc_tb_error($sformatf("completion of tag %0d would wait on line 0x%0h, blocked by tag %0d",
-                                 message.tag, txn.line_addr, memory.get(txn.line_addr).blocked_tag));
+          mkc_tb_error($sformatf(
+                       "completion of tag %0d would wait on line 0x%0h, blocked by tag %0d",
+                       message.tag,
+                       txn.line_addr,
+                       memory.get(
+                           txn.line_addr
+                       ).blocked_tag
+                       ));
         end
         memory.merge(txn.line_addr, txn.data, txn.mask, message.tag);
         txn.completed = 1;
@@ -756,13 +803,19 @@ class mkc_tb_home;
         bit         last;
         if (!txn.snapshot_taken) begin
           if (memory.is_blocked(txn.line_addr)) begin
-            mkc_tb_error($sformatf("read of tag %0d would wait on line 0x%0h, blocked by tag %0d",
-                                   message.tag, txn.line_addr, memory.get(txn.line_addr).blocked_tag));
+            mkc_tb_error($sformatf(
+                         "read of tag %0d would wait on line 0x%0h, blocked by tag %0d",
+                         message.tag,
+                         txn.line_addr,
+                         memory.get(
+                             txn.line_addr
+                         ).blocked_tag
+                         ));
           end
           txn.snapshot       = memory.get(txn.line_addr).data;
           txn.snapshot_taken = 1;
         end
-        row_data     = txn.snapshot >> (message.row * cfg.row_bytes * 8);
+        row_data = txn.snapshot >> (message.row * cfg.row_bytes * 8);
         txn.rows_sent++;
         last         = (txn.rows_sent == cfg.rows_per_line);
         rxdat_valid  = 1;
@@ -771,8 +824,8 @@ class mkc_tb_home;
         rxdat.beat   = message.row[0];
         rxdat_data   = row_data;
         rxdat_poison = message.poison;
-        ref_model.fabric_read_flit(message.tag, message.row, message.status, message.poison, row_data,
-                                   last, port_cycle);
+        ref_model.fabric_read_flit(message.tag, message.row, message.status, message.poison,
+                                   row_data, last, port_cycle);
         if (last) begin
           line_done(txn.line_addr, message.tag, port_cycle + 1);
           txns.delete(message.tag);
@@ -786,8 +839,12 @@ class mkc_tb_home;
   function void check_retry_timing(int tag, longint port_cycle);
     longint latency = refused_arrival.exists(tag) ? port_cycle - refused_arrival[tag] : -1;
     if (latency < 1 || latency > cfg.refuse_delay_max) begin
-      mkc_tb_error($sformatf("home: retry of tag %0d at the port %0d cycles after its request, allowed 1 to %0d",
-                             tag, latency, cfg.refuse_delay_max));
+      mkc_tb_error($sformatf(
+                   "home: retry of tag %0d at the port %0d cycles after its request, allowed 1 to %0d",
+                   tag,
+                   latency,
+                   cfg.refuse_delay_max
+                   ));
     end
     if (latency > retry_latency_max) retry_latency_max = int'(latency);
     refused_arrival.delete(tag);
@@ -812,8 +869,13 @@ class mkc_tb_home;
     end else begin
       int gap = int'(port_cycle - retry_cycle[tag]);
       if (gap < cfg.credit_grant_min || gap > cfg.credit_grant_max) begin
-        mkc_tb_error($sformatf("home: credit grant for tag %0d %0d cycles after its retry, allowed %0d to %0d",
-                               tag, gap, cfg.credit_grant_min, cfg.credit_grant_max));
+        mkc_tb_error($sformatf(
+                     "home: credit grant for tag %0d %0d cycles after its retry, allowed %0d to %0d",
+                     tag,
+                     gap,
+                     cfg.credit_grant_min,
+                     cfg.credit_grant_max
+                     ));
       end
       if (grant_gap_min < 0 || gap < grant_gap_min) grant_gap_min = gap;
       if (gap > grant_gap_max) grant_gap_max = gap;
@@ -824,10 +886,11 @@ class mkc_tb_home;
   function void dump_state();
     foreach (txns[tag]) begin
       mkc_tb_home_txn txn = txns[tag];
-      $display("  home tag %0d %s line 0x%0h slice %0d arrival %0d granted %0d rows %0d completed %0d%s%s%s",
-               tag, txn.is_write ? "write" : "read", txn.line_addr, txn.slice, txn.arrival, txn.granted,
-               txn.rows_received, txn.completed, txn.dropped ? " dropped" : "", txn.held ? " held" : "",
-               txn.ack_received ? " acknowledged" : "");
+      $display(
+          "  home tag %0d %s line 0x%0h slice %0d arrival %0d granted %0d rows %0d completed %0d%s%s%s",
+          tag, txn.is_write ? "write" : "read", txn.line_addr, txn.slice, txn.arrival, txn.granted,
+          txn.rows_received, txn.completed, txn.dropped ? " dropped" : "", txn.held ? " held" : "",
+          txn.ack_received ? " acknowledged" : "");
     end
     foreach (tag_waiters[tag]) $display("  home request on tag %0d waits for its acknowledge", tag);
     for (int channel = 0; channel < 3; channel++) begin

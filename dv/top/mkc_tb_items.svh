@@ -56,9 +56,17 @@ class mkc_tb_line_op;
   endfunction
 
   function string describe();
-    return $sformatf("%s op %0d (burst %0d line %0d, stream %0d, line 0x%0h%s%s)",
-                     is_write ? "write" : "read", uid, burst_uid(), index, stream, line_addr,
-                     relaxed ? ", relaxed" : "", nosnoop ? ", no-snoop" : "");
+    return $sformatf(
+        "%s op %0d (burst %0d line %0d, stream %0d, line 0x%0h%s%s)",
+        is_write ? "write" : "read",
+        uid,
+        burst_uid(),
+        index,
+        stream,
+        line_addr,
+        relaxed ? ", relaxed" : "",
+        nosnoop ? ", no-snoop" : ""
+    );
   endfunction
 
   extern function int burst_uid();
@@ -115,10 +123,19 @@ class mkc_tb_burst;
   endfunction
 
   function string describe();
-    return $sformatf("%s burst %0d id 0x%0h addr 0x%0h len %0d size %0d %s stream %0d%s%s",
-                     is_write ? "write" : "read", uid, id, addr, len, size,
-                     kind == 0 ? "FIXED" : kind == 1 ? "INCR" : "WRAP", stream,
-                     relaxed ? " relaxed" : "", nosnoop ? " no-snoop" : "");
+    return $sformatf(
+        "%s burst %0d id 0x%0h addr 0x%0h len %0d size %0d %s stream %0d%s%s",
+        is_write ? "write" : "read",
+        uid,
+        id,
+        addr,
+        len,
+        size,
+        kind == 0 ? "FIXED" : kind == 1 ? "INCR" : "WRAP",
+        stream,
+        relaxed ? " relaxed" : "",
+        nosnoop ? " no-snoop" : ""
+    );
   endfunction
 
   // Beat addresses follow AXI4. Line ops break at a line change and at the wrap point of an
@@ -184,8 +201,8 @@ class mkc_tb_burst;
         end
       end
       for (int chunk = 0; chunk < chunks_per_row; chunk++) begin
-        if (wuser[beat][chunk] && wstrb[beat][chunk * 8 +: 8] != 8'h00) begin
-          op.poison[row * chunks_per_row + chunk] = 1'b1;
+        if (wuser[beat][chunk] && wstrb[beat][chunk*8+:8] != 8'h00) begin
+          op.poison[row*chunks_per_row+chunk] = 1'b1;
         end
       end
     end
@@ -214,6 +231,6 @@ class mkc_tb_line_state;
   mkc_tb_version versions[$];
 
   function mkc_tb_version current();
-    return versions[versions.size() - 1];
+    return versions[versions.size()-1];
   endfunction
 endclass

@@ -63,8 +63,9 @@ function automatic void lifetime_aw_accepted(longint now);
     end
     start_op = (beat == 0);
     if (axi_awburst != 2'(AXI_BURST_FIXED) && (address >> OFFSET_W) != previous_line) start_op = 1;
-    if (axi_awburst == 2'(AXI_BURST_WRAP) && beat > 0 && address == wrap_base && addr != wrap_base) start_op = 1;
-    if (start_op) lifetime_aw[address >> OFFSET_W].push_back(now);
+    if (axi_awburst == 2'(AXI_BURST_WRAP) && beat > 0 && address == wrap_base && addr != wrap_base)
+      start_op = 1;
+    if (start_op) lifetime_aw[address>>OFFSET_W].push_back(now);
     previous_line = address >> OFFSET_W;
   end
 endfunction
@@ -85,7 +86,8 @@ function automatic void lifetime_write_request(longint now);
     lifetime_write_t record = '{default: -1};
     record.retries = 0;
     record.request = now;
-    if (lifetime_aw.exists(line) && lifetime_aw[line].size() > 0) record.aw = lifetime_aw[line].pop_front();
+    if (lifetime_aw.exists(line) && lifetime_aw[line].size() > 0)
+      record.aw = lifetime_aw[line].pop_front();
     record.start = record.aw;
     if (lifetime_last_ack[tag] >= 0 && (record.start < 0 || lifetime_last_ack[tag] > record.start)) begin
       record.start = lifetime_last_ack[tag];
@@ -124,7 +126,8 @@ function automatic void lifetime_step(longint now);
     if (lifetime_open[tag] >= 0) begin
       if (fab_rxrsp.kind == FAB_RETRY) begin
         lifetime_writes[lifetime_open[tag]].retries++;
-        if (lifetime_writes[lifetime_open[tag]].retry < 0) lifetime_writes[lifetime_open[tag]].retry = now;
+        if (lifetime_writes[lifetime_open[tag]].retry < 0)
+          lifetime_writes[lifetime_open[tag]].retry = now;
       end else begin
         lifetime_writes[lifetime_open[tag]].completion = now;
       end
@@ -172,9 +175,9 @@ function automatic void lifetime_report();
       lifetime_write_t record = lifetime_writes[lifetime_acked[position]];
       if ((record.retries > 0) != retried[0] || record.start < 0 || record.completion < 0) continue;
       count++;
-      to_request    += record.request - record.start;
+      to_request += record.request - record.start;
       to_completion += record.completion - record.request;
-      to_ack        += record.ack - record.completion;
+      to_ack += record.ack - record.completion;
       if (record.reuse >= 0) begin
         reused++;
         to_reuse += record.reuse - record.ack;
@@ -182,21 +185,23 @@ function automatic void lifetime_report();
       if (retried && record.resend >= 0 && record.credit_grant >= 0) begin
         longint ready = (record.credit_grant > record.retry) ? record.credit_grant : record.retry;
         matched++;
-        to_retry             += record.retry - record.request;
-        retry_to_grant       += ready - record.retry;
-        grant_to_resend      += record.resend - ready;
+        to_retry += record.retry - record.request;
+        retry_to_grant += ready - record.retry;
+        grant_to_resend += record.resend - ready;
         resend_to_completion += record.completion - record.resend;
       end
     end
     if (count == 0) continue;
-    $display("RESULT lifetime_%s lines=%0d start_to_request=%s request_to_completion=%s completion_to_ack=%s ack_to_reuse=%s",
-             name, count, lifetime_average(to_request, count),
-             lifetime_average(to_completion, count), lifetime_average(to_ack, count),
-             lifetime_average(to_reuse, reused));
+    $display(
+        "RESULT lifetime_%s lines=%0d start_to_request=%s request_to_completion=%s completion_to_ack=%s ack_to_reuse=%s",
+        name, count, lifetime_average(to_request, count), lifetime_average(to_completion, count),
+        lifetime_average(to_ack, count), lifetime_average(to_reuse, reused));
     if (retried) begin
-      $display("RESULT lifetime_retry_path lines=%0d request_to_retry=%s retry_to_credit_grant=%s credit_grant_to_resend=%s resend_to_completion=%s",
-               matched, lifetime_average(to_retry, matched), lifetime_average(retry_to_grant, matched),
-               lifetime_average(grant_to_resend, matched), lifetime_average(resend_to_completion, matched));
+      $display(
+          "RESULT lifetime_retry_path lines=%0d request_to_retry=%s retry_to_credit_grant=%s credit_grant_to_resend=%s resend_to_completion=%s",
+          matched, lifetime_average(to_retry, matched), lifetime_average(retry_to_grant, matched),
+          lifetime_average(grant_to_resend, matched), lifetime_average(
+          resend_to_completion, matched));
     end
   end
 endfunction

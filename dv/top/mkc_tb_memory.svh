@@ -6,7 +6,7 @@ class mkc_tb_memory;
   static function line_data_t initial_data(longint line_addr);
     line_data_t data;
     for (int chunk = 0; chunk < CHUNKS; chunk++) begin
-      data[chunk * 64 +: 64] = {16'hC0DE, 8'(chunk), line_addr[39:0]} ^ 64'h5A5A_0000_0000_0000;
+      data[chunk*64+:64] = {16'hC0DE, 8'(chunk), line_addr[39:0]} ^ 64'h5A5A_0000_0000_0000;
     end
     return data;
   endfunction
@@ -25,7 +25,7 @@ class mkc_tb_memory;
     version.visible_cycle = -1;
     version.writer      = null;
     state.versions.push_back(version);
-    lines[line_addr]    = state;
+    lines[line_addr] = state;
     return state;
   endfunction
 
@@ -39,7 +39,7 @@ class mkc_tb_memory;
     mkc_tb_line_state state = get(line_addr);
     state.saved = state.data;
     for (int byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
-      if (mask[byte_index]) state.data[byte_index * 8 +: 8] = data[byte_index * 8 +: 8];
+      if (mask[byte_index]) state.data[byte_index*8+:8] = data[byte_index*8+:8];
     end
     state.blocked     = 1;
     state.blocked_tag = tag;

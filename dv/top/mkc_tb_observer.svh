@@ -26,7 +26,7 @@ class mkc_tb_observer;
   function void step(longint now);
     recheck_waiting();
     if (flag_lines.size() == 0 || !mkc_tb_percent(cfg.cpu_poll_percent)) return;
-    poll(flag_lines[$urandom_range(flag_lines.size() - 1)], now);
+    poll(flag_lines[$urandom_range(flag_lines.size()-1)], now);
   endfunction
 
   function void sweep(longint now);
@@ -44,7 +44,8 @@ class mkc_tb_observer;
     flag    = version.writer;
     if (flag == null || flag.burst == null || !flag.burst.is_flag) return;
     if (last_flag_age.exists(line) && last_flag_age[line] > flag.age) begin
-      mkc_tb_error($sformatf("flag line 0x%0h went back from a newer flag to %s", line, flag.describe()));
+      mkc_tb_error($sformatf(
+                   "flag line 0x%0h went back from a newer flag to %s", line, flag.describe()));
     end
     last_flag_age[line] = flag.age;
     if (checked_version.exists(line) && checked_version[line] == version.index) return;
@@ -83,17 +84,24 @@ class mkc_tb_observer;
       return;
     end
     if (data_op.version < 0) begin
-      mkc_tb_error($sformatf("CPU sees %s but not %s written before it", flag.describe(),
-                             data_op.describe()));
+      mkc_tb_error($sformatf(
+                   "CPU sees %s but not %s written before it", flag.describe(), data_op.describe()
+                   ));
       return;
     end
     foreach (state.versions[position]) begin
-      if (state.versions[position].index > data_op.version) overwritten |= state.versions[position].mask;
+      if (state.versions[position].index > data_op.version)
+        overwritten |= state.versions[position].mask;
     end
     if (!mkc_tb_masked_equal(visible, data_op.data, data_op.mask & ~overwritten)) begin
-      mkc_tb_error($sformatf("CPU sees %s but line 0x%0h lacks the bytes of %s\n  seen     %h\n  expected %h",
-                             flag.describe(), data_op.line_addr, data_op.describe(), visible,
-                             data_op.data));
+      mkc_tb_error($sformatf(
+                   "CPU sees %s but line 0x%0h lacks the bytes of %s\n  seen     %h\n  expected %h",
+                   flag.describe(),
+                   data_op.line_addr,
+                   data_op.describe(),
+                   visible,
+                   data_op.data
+                   ));
     end
   endfunction
 
@@ -102,6 +110,8 @@ class mkc_tb_observer;
   function bit lost_before_reenable(mkc_tb_line_op flag, mkc_tb_line_op data_op);
     if (ref_model == null || data_op.committed) return 0;
     if (!ref_model.write_may_be_lost(data_op)) return 0;
-    return ref_model.reenable_between(data_op.stream, data_op.burst.addr_cycle, flag.burst.addr_cycle) >= 0;
+    return ref_model.reenable_between(
+        data_op.stream, data_op.burst.addr_cycle, flag.burst.addr_cycle
+    ) >= 0;
   endfunction
 endclass

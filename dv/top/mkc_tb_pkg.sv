@@ -2,18 +2,18 @@
 package mkc_tb_pkg;
   import mkc_pkg::*;
 
-  typedef logic [LINE_BITS-1:0]  line_data_t;
+  typedef logic [LINE_BITS-1:0] line_data_t;
   typedef logic [LINE_BYTES-1:0] line_mask_t;
-  typedef logic [CHUNKS-1:0]     line_poison_t;
-  typedef logic [LINE_BITS-1:0]  beat_data_t;    // widest row, narrower builds use the low bits
+  typedef logic [CHUNKS-1:0] line_poison_t;
+  typedef logic [LINE_BITS-1:0] beat_data_t;  // widest row, narrower builds use the low bits
   typedef logic [LINE_BYTES-1:0] beat_strb_t;
-  typedef logic [CHUNKS-1:0]     beat_poison_t;
+  typedef logic [CHUNKS-1:0] beat_poison_t;
 
   // REPORTING
   longint mkc_tb_cycle;
-  int     mkc_tb_errors;
-  string  mkc_tb_first_error = "";
-  int     mkc_tb_error_limit = 20;
+  int mkc_tb_errors;
+  string mkc_tb_first_error = "";
+  int mkc_tb_error_limit = 20;
 
   function automatic string first_line(string text);
     for (int position = 0; position < text.len(); position++) begin
@@ -59,20 +59,20 @@ package mkc_tb_pkg;
 
   function automatic line_data_t mkc_tb_random_line();
     line_data_t data;
-    for (int word = 0; word < LINE_BITS / 32; word++) data[word * 32 +: 32] = $urandom();
+    for (int word = 0; word < LINE_BITS / 32; word++) data[word*32+:32] = $urandom();
     return data;
   endfunction
 
   function automatic bit mkc_tb_masked_equal(line_data_t left, line_data_t right, line_mask_t mask);
     for (int byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
-      if (mask[byte_index] && left[byte_index * 8 +: 8] !== right[byte_index * 8 +: 8]) return 0;
+      if (mask[byte_index] && left[byte_index*8+:8] !== right[byte_index*8+:8]) return 0;
     end
     return 1;
   endfunction
 
   function automatic line_mask_t mkc_tb_row_mask(int row, int row_bytes);
     line_mask_t mask = '0;
-    for (int lane = 0; lane < row_bytes; lane++) mask[row * row_bytes + lane] = 1'b1;
+    for (int lane = 0; lane < row_bytes; lane++) mask[row*row_bytes+lane] = 1'b1;
     return mask;
   endfunction
 

@@ -25,8 +25,14 @@ class mkc_tb_log_record;
   int     op_uid = -1;  // unsent line op that may have timed out, its tag unknown
 
   function string describe();
-    return $sformatf("type %0d stream %0d tag valid %0d tag %0d line 0x%0h", kind, stream, tag_valid,
-                     tag, line_addr);
+    return $sformatf(
+        "type %0d stream %0d tag valid %0d tag %0d line 0x%0h",
+        kind,
+        stream,
+        tag_valid,
+        tag,
+        line_addr
+    );
   endfunction
 endclass
 
@@ -65,10 +71,10 @@ class mkc_tb_ref_model;
   // A failure presented in cycle F lets commits of younger writes of its stream out up to
   // cycle F + FAIL_COMMIT_WINDOW and no later.
   localparam int FAIL_COMMIT_WINDOW = 3;
-  localparam int FAIL_ACCEPT_WINDOW = 3;    // requests accepted up to F + 3 may still pass
-  localparam int FAIL_MARK_WINDOW   = 16;   // bursts accepted up to F + 16 may still be marked
-  localparam int COMMAND_WINDOW     = 3;    // drain and re-enable act within 3 cycles
-  localparam longint NEVER          = 64'h3FFF_FFFF_FFFF_FFFF;  // leaves room for a window on top
+  localparam int FAIL_ACCEPT_WINDOW = 3;  // requests accepted up to F + 3 may still pass
+  localparam int FAIL_MARK_WINDOW = 16;  // bursts accepted up to F + 16 may still be marked
+  localparam int COMMAND_WINDOW = 3;  // drain and re-enable act within 3 cycles
+  localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;  // leaves room for a window on top
 
   // AXI expectations
   mkc_tb_burst   b_queue[int][$];
@@ -206,8 +212,13 @@ class mkc_tb_ref_model;
     event_item.high = cycle + COMMAND_WINDOW;
     event_item.kind = kind;
     add_stream_event(stream, event_item);
-    if (cfg.verbose > 0) mkc_tb_note($sformatf("%s of stream %0d written in cycle %0d", (kind == 1) ? "drain" : "re-enable",
-                                               stream, cycle));
+    if (cfg.verbose > 0)
+      mkc_tb_note($sformatf(
+                  "%s of stream %0d written in cycle %0d",
+                  (kind == 1) ? "drain" : "re-enable",
+                  stream,
+                  cycle
+                  ));
     if (kind != 2) return;
     reenables[stream].push_back(cycle);
     foreach (failures[stream][position]) begin
@@ -220,7 +231,7 @@ class mkc_tb_ref_model;
   // known long before a command that comes ahead of it.
   function void add_stream_event(int stream, mkc_tb_stream_event event_item);
     int position = stream_events[stream].size();
-    while (position > 0 && stream_events[stream][position - 1].low > event_item.low) position--;
+    while (position > 0 && stream_events[stream][position-1].low > event_item.low) position--;
     stream_events[stream].insert(position, event_item);
   endfunction
 
@@ -239,14 +250,16 @@ class mkc_tb_ref_model;
   function bit write_may_be_lost(mkc_tb_line_op op);
     if (op.aborted || op.may_drop || op.burst.no_fabric || op.must_abort) return 1;
     if (op.stream >= MAX_STREAMS) return 0;
-    foreach (failures[op.stream][position]) if (failure_covers(failures[op.stream][position], op)) return 1;
+    foreach (failures[op.stream][position])
+    if (failure_covers(failures[op.stream][position], op)) return 1;
     return 0;
   endfunction
 
   // Re-enable access in (from, to], or -1
   function longint reenable_between(int stream, longint from, longint to);
     foreach (reenables[stream][position]) begin
-      if (reenables[stream][position] > from && reenables[stream][position] <= to) return reenables[stream][position];
+      if (reenables[stream][position] > from && reenables[stream][position] <= to)
+        return reenables[stream][position];
     end
     return -1;
   endfunction
@@ -256,12 +269,21 @@ class mkc_tb_ref_model;
     string  text = "";
     longint from = -1;
     foreach (late_mode_writes[stream][position]) begin
-      if (late_mode_writes[stream][position].cycle < accepted) from = late_mode_writes[stream][position].cycle;
+      if (late_mode_writes[stream][position].cycle < accepted)
+        from = late_mode_writes[stream][position].cycle;
     end
     foreach (late_mode_writes[stream][position]) begin
-      if (late_mode_writes[stream][position].cycle < from || late_mode_writes[stream][position].cycle > now) continue;
-      text = {text, $sformatf("\n    S_CTRL[%0d] <= %0d in cycle %0d", stream, late_mode_writes[stream][position].value,
-                              late_mode_writes[stream][position].cycle)};
+      if (late_mode_writes[stream][position].cycle < from || late_mode_writes[stream][position].cycle > now)
+        continue;
+      text = {
+        text,
+        $sformatf(
+            "\n    S_CTRL[%0d] <= %0d in cycle %0d",
+            stream,
+            late_mode_writes[stream][position].value,
+            late_mode_writes[stream][position].cycle
+        )
+      };
     end
     return text;
   endfunction
@@ -269,7 +291,8 @@ class mkc_tb_ref_model;
   function int late_mode_at(int stream, longint cycle);
     int value = 0;
     foreach (late_mode_writes[stream][position]) begin
-      if (late_mode_writes[stream][position].cycle < cycle) value = late_mode_writes[stream][position].value;
+      if (late_mode_writes[stream][position].cycle < cycle)
+        value = late_mode_writes[stream][position].value;
     end
     return value;
   endfunction
@@ -277,7 +300,8 @@ class mkc_tb_ref_model;
   function int timeout_at(int stream, longint cycle);
     int value = int'(TIMEOUT_RESET);
     foreach (timeout_writes[stream][position]) begin
-      if (timeout_writes[stream][position].cycle < cycle) value = timeout_writes[stream][position].value;
+      if (timeout_writes[stream][position].cycle < cycle)
+        value = timeout_writes[stream][position].value;
     end
     return value;
   endfunction
@@ -402,8 +426,11 @@ class mkc_tb_ref_model;
     bursts_open--;
     b_count++;
     if (burst.wlast_cycle < 0 || burst.wlast_cycle >= cycle) begin
-      mkc_tb_error($sformatf("B of %s before the cycle after its WLAST (WLAST cycle %0d)",
-                             burst.describe(), burst.wlast_cycle));
+      mkc_tb_error($sformatf(
+                   "B of %s before the cycle after its WLAST (WLAST cycle %0d)",
+                   burst.describe(),
+                   burst.wlast_cycle
+                   ));
     end
 
     foreach (burst.ops[position]) begin
@@ -426,9 +453,15 @@ class mkc_tb_ref_model;
         mkc_tb_line_op op = burst.ops[position];
         if (op.ack_cycle < 0) begin
           if (op.req_cycle >= 0 || !op.may_drop) begin
-            mkc_tb_error($sformatf("late-mode B of %s (AW cycle %0d) before the acknowledge of %s%s",
-                                   burst.describe(), burst.addr_cycle, op.describe(),
-                                   describe_mode_writes(burst.stream, burst.addr_cycle, cycle)));
+            mkc_tb_error($sformatf(
+                         "late-mode B of %s (AW cycle %0d) before the acknowledge of %s%s",
+                         burst.describe(),
+                         burst.addr_cycle,
+                         op.describe(),
+                         describe_mode_writes(
+                             burst.stream, burst.addr_cycle, cycle
+                         )
+                         ));
             early = 1;
           end else begin
             op.must_not_send = 1;
@@ -447,16 +480,23 @@ class mkc_tb_ref_model;
         longint first_completion = -1;
         foreach (burst.ops[position]) begin
           longint completion = burst.ops[position].cmp_cycle;
-          if (completion >= 0 && (first_completion < 0 || completion < first_completion)) first_completion = completion;
+          if (completion >= 0 && (first_completion < 0 || completion < first_completion))
+            first_completion = completion;
         end
         if (first_completion >= 0 && first_completion < cycle && burst.wlast_cycle + 20 < first_completion) begin
-          mkc_tb_error($sformatf("early-mode B of %s in cycle %0d, after the completion of one of its lines in cycle %0d (WLAST %0d)",
-                                 burst.describe(), cycle, first_completion, burst.wlast_cycle));
+          mkc_tb_error($sformatf(
+                       "early-mode B of %s in cycle %0d, after the completion of one of its lines in cycle %0d (WLAST %0d)",
+                       burst.describe(),
+                       cycle,
+                       first_completion,
+                       burst.wlast_cycle
+                       ));
         end
       end
     end
     if (burst.no_fabric_maybe) okay_allowed = 1;
-    if (!burst.no_fabric && !burst.late_mode && resp == AXI_RESP_OKAY) note_ready_by(burst.ops[burst.ops.size() - 1], cycle);
+    if (!burst.no_fabric && !burst.late_mode && resp == AXI_RESP_OKAY)
+      note_ready_by(burst.ops[burst.ops.size()-1], cycle);
 
     if (resp == AXI_RESP_OKAY && !okay_allowed) begin
       mkc_tb_error($sformatf("B OKAY for %s, expected SLVERR", burst.describe()));
@@ -528,11 +568,12 @@ class mkc_tb_ref_model;
       end
       if (op.row_status[row] != FAB_OK || row_poison(op, row) != '0) begin
         if (op.match_unique) begin
-          mkc_tb_error($sformatf("R OKAY for %s, the home sent row %0d with an error or poison",
-                                 op.describe(), row));
+          mkc_tb_error(
+              $sformatf(
+              "R OKAY for %s, the home sent row %0d with an error or poison", op.describe(), row));
         end
       end
-      op.rdata[row * cfg.row_bytes * 8 +: 256] = data[255:0];
+      op.rdata[row*cfg.row_bytes*8+:256] = data[255:0];
       if (cfg.row_bytes == LINE_BYTES) op.rdata = data;
       op.rmask |= mkc_tb_row_mask(row, cfg.row_bytes);
     end else begin
@@ -561,24 +602,37 @@ class mkc_tb_ref_model;
                                 (op.row_status[row] != FAB_OK || poison != '0);
     if (burst.no_fabric || op.must_error) begin
       if (data != '0 || user != all_ones) begin
-        mkc_tb_error($sformatf("SLVERR beat of %s without the fabric has RDATA 0x%0h RUSER 0x%0h",
-                               op.describe(), data, user));
+        mkc_tb_error($sformatf(
+                     "SLVERR beat of %s without the fabric has RDATA 0x%0h RUSER 0x%0h",
+                     op.describe(),
+                     data,
+                     user
+                     ));
       end
       return;
     end
     if (flit_error) begin
       if (op.row_status[row] != FAB_OK && user != all_ones) begin
-        mkc_tb_error($sformatf("RUSER 0x%0h for a row of %s that arrived with status %0d",
-                               user, op.describe(), op.row_status[row]));
+        mkc_tb_error($sformatf(
+                     "RUSER 0x%0h for a row of %s that arrived with status %0d",
+                     user,
+                     op.describe(),
+                     op.row_status[row]
+                     ));
       end else if (op.row_status[row] == FAB_OK && user != poison) begin
-        mkc_tb_error($sformatf("RUSER 0x%0h for a row of %s that arrived with poison 0x%0h",
-                               user, op.describe(), poison));
+        mkc_tb_error($sformatf(
+                     "RUSER 0x%0h for a row of %s that arrived with poison 0x%0h",
+                     user,
+                     op.describe(),
+                     poison
+                     ));
       end
       return;
     end
     if (containment && data == '0 && user == all_ones) return;
     if (!op.match_unique && line_had_error(op)) return;
-    mkc_tb_error($sformatf("R SLVERR for %s (RUSER 0x%0h), no error expected", op.describe(), user));
+    mkc_tb_error($sformatf("R SLVERR for %s (RUSER 0x%0h), no error expected", op.describe(), user
+                 ));
   endfunction
 
   function beat_poison_t row_poison(mkc_tb_line_op op, int row);
@@ -598,7 +652,7 @@ class mkc_tb_ref_model;
     lines_read++;
     if (op.req_cycle >= 0) begin
       read_fabric_time_sum += cycle - op.req_cycle;
-      read_overhead_sum    += op.req_cycle - op.burst.addr_cycle;
+      read_overhead_sum += op.req_cycle - op.burst.addr_cycle;
       read_lifetime_count++;
       read_line_cycles.push_back(cycle);
     end
@@ -609,8 +663,11 @@ class mkc_tb_ref_model;
         minimum = write_op.version;
       end else if (!write_op.aborted && !write_op.may_drop && !write_op.must_abort &&
                    write_op.cmp_status == FAB_OK) begin
-        mkc_tb_error($sformatf("strict %s returned before %s of its stream committed",
-                               op.describe(), write_op.describe()));
+        mkc_tb_error($sformatf(
+                     "strict %s returned before %s of its stream committed",
+                     op.describe(),
+                     write_op.describe()
+                     ));
       end
     end
     if (op.match_unique && op.rows_from_home != '0) begin
@@ -619,23 +676,39 @@ class mkc_tb_ref_model;
         if (op.rows_from_home[row]) home_mask |= mkc_tb_row_mask(row, cfg.row_bytes);
       end
       if (!mkc_tb_masked_equal(op.rdata, op.row_data, op.rmask & home_mask)) begin
-        mkc_tb_error($sformatf("RDATA of %s differs from the data the home sent (tag %0d, rows %b, %s)\n  seen %h\n  sent %h",
-                               op.describe(), op.tag, op.rmask[0] + 2 * op.rmask[LINE_BYTES - 1],
-                               op.burst.describe(), op.rdata, op.row_data));
+        mkc_tb_error($sformatf(
+                     "RDATA of %s differs from the data the home sent (tag %0d, rows %b, %s)\n  seen %h\n  sent %h",
+                     op.describe(),
+                     op.tag,
+                     op.rmask[0] + 2 * op.rmask[LINE_BYTES-1],
+                     op.burst.describe(),
+                     op.rdata,
+                     op.row_data
+                     ));
         foreach (line_history[op.line_addr][position]) begin
           mkc_tb_flit_note note = line_history[op.line_addr][position];
-          $display("    tag %0d (op %0d) requested %0d, row %0d at the port in cycle %0d: %h", note.tag,
-                   note.op_uid, note.req_cycle, note.row, note.cycle, note.data);
+          $display("    tag %0d (op %0d) requested %0d, row %0d at the port in cycle %0d: %h",
+                   note.tag, note.op_uid, note.req_cycle, note.row, note.cycle, note.data);
         end
         return;
       end
     end
-    if (!memory.find_version(op.line_addr, op.rdata, op.rmask, op.burst.addr_cycle, cycle, minimum,
-                             found)) begin
-      mkc_tb_error($sformatf("RDATA of %s is no state of the line between cycles %0d and %0d%s\n  seen %h\n  now  %h",
-                             op.describe(), op.burst.addr_cycle, cycle,
-                             minimum > 0 ? $sformatf(" at or after version %0d", minimum) : "",
-                             op.rdata, memory.get(op.line_addr).data));
+    if (!memory.find_version(
+            op.line_addr, op.rdata, op.rmask, op.burst.addr_cycle, cycle, minimum, found
+        )) begin
+      mkc_tb_error($sformatf(
+                   "RDATA of %s is no state of the line between cycles %0d and %0d%s\n  seen %h\n  now  %h",
+                   op.describe(),
+                   op.burst.addr_cycle,
+                   cycle,
+                   minimum > 0 ? $sformatf(
+                       " at or after version %0d", minimum
+                   ) : "",
+                   op.rdata,
+                   memory.get(
+                       op.line_addr
+                   ).data
+                   ));
     end
   endfunction
 
@@ -647,11 +720,17 @@ class mkc_tb_ref_model;
     int            expected_slice = mkc_tb_slice(line, cfg.num_slices);
 
     if (int'(req.slice) != expected_slice) begin
-      mkc_tb_error($sformatf("request tag %0d line 0x%0h went to slice %0d, the hash gives %0d",
-                             tag, line, req.slice, expected_slice));
+      mkc_tb_error($sformatf(
+                   "request tag %0d line 0x%0h went to slice %0d, the hash gives %0d",
+                   tag,
+                   line,
+                   req.slice,
+                   expected_slice
+                   ));
     end
     if (write_lane) begin
-      if (tag >= cfg.num_wr_trackers) mkc_tb_error($sformatf("write request with read tag %0d", tag));
+      if (tag >= cfg.num_wr_trackers)
+        mkc_tb_error($sformatf("write request with read tag %0d", tag));
       if (!(req.opcode inside {FAB_WR_FULL, FAB_WR_PARTIAL, FAB_WR_NOSNOOP})) begin
         mkc_tb_error($sformatf("write lane opcode %0d", req.opcode));
       end
@@ -679,8 +758,10 @@ class mkc_tb_ref_model;
     end
 
     if (requests.exists(tag)) begin
-      mkc_tb_error($sformatf("new request on tag %0d, which still belongs to line 0x%0h",
-                             tag, requests[tag].line_addr));
+      mkc_tb_error(
+          $sformatf(
+          "new request on tag %0d, which still belongs to line 0x%0h", tag, requests[tag].line_addr
+          ));
     end
     request           = new();
     request.tag       = tag;
@@ -694,16 +775,26 @@ class mkc_tb_ref_model;
 
     // line hazard
     if (line_owner.exists(line)) begin
-      mkc_tb_error($sformatf("request tag %0d on line 0x%0h while tag %0d is in flight there",
-                             tag, line, line_owner[line]));
+      mkc_tb_error($sformatf(
+                   "request tag %0d on line 0x%0h while tag %0d is in flight there",
+                   tag,
+                   line,
+                   line_owner[line]
+                   ));
     end else if (line_free_cycle.exists(line) && cycle < line_free_cycle[line]) begin
-      mkc_tb_error($sformatf("request tag %0d on line 0x%0h in cycle %0d, allowed from %0d",
-                             tag, line, cycle, line_free_cycle[line]));
+      mkc_tb_error($sformatf(
+                   "request tag %0d on line 0x%0h in cycle %0d, allowed from %0d",
+                   tag,
+                   line,
+                   cycle,
+                   line_free_cycle[line]
+                   ));
     end
     line_owner[line] = tag;
 
     if (!write_lane) match_read(request, cycle);
-    if (cfg.verbose > 2) mkc_tb_note($sformatf("request tag %0d line 0x%0h opcode %0d", tag, line, req.opcode));
+    if (cfg.verbose > 2)
+      mkc_tb_note($sformatf("request tag %0d line 0x%0h opcode %0d", tag, line, req.opcode));
   endfunction
 
   function bit fence_clear(mkc_tb_line_op op, longint cycle);
@@ -730,14 +821,22 @@ class mkc_tb_ref_model;
         count++;
         if (!candidate.relaxed && !fence_clear(candidate, cycle)) continue;
         if (candidate.required_write != null && candidate.required_write.ack_cycle < 0 &&
-            !candidate.required_write.may_drop && !candidate.relaxed) continue;
+            !candidate.required_write.may_drop && !candidate.relaxed)
+          continue;
         if (chosen < 0) chosen = position;
       end
     end
     if (chosen < 0) begin
-      mkc_tb_error($sformatf("read request tag %0d line 0x%0h (opcode %0d, relaxed %0d) matches no accepted read whose fence is clear%s",
-                             request.tag, request.line_addr, request.opcode, request.relaxed,
-                             explain_reads(request.line_addr, cycle)));
+      mkc_tb_error($sformatf(
+                   "read request tag %0d line 0x%0h (opcode %0d, relaxed %0d) matches no accepted read whose fence is clear%s",
+                   request.tag,
+                   request.line_addr,
+                   request.opcode,
+                   request.relaxed,
+                   explain_reads(
+                       request.line_addr, cycle
+                   )
+                   ));
       return;
     end
     op = pending_reads[request.line_addr][chosen];
@@ -763,18 +862,36 @@ class mkc_tb_ref_model;
     if (!pending_reads.exists(line)) return "\n  no read of the line is waiting";
     foreach (pending_reads[line][position]) begin
       mkc_tb_line_op candidate = pending_reads[line][position];
-      text = {text, $sformatf("\n  waiting %s, AR cycle %0d", candidate.describe(), candidate.burst.addr_cycle)};
+      text = {
+        text,
+        $sformatf("\n  waiting %s, AR cycle %0d", candidate.describe(), candidate.burst.addr_cycle)
+      };
       foreach (candidate.fence[index]) begin
         mkc_tb_line_op write_op = candidate.fence[index];
         if (write_op.cmp_status == FAB_OK && write_op.cmp_cycle < cycle) continue;
         if (write_op.ack_cycle >= 0 && write_op.ack_cycle <= cycle) continue;
-        text = {text, $sformatf("\n    fence holds %s: AW %0d, last W %0d, request %0d, completion %0d status %0d",
-                                write_op.describe(), write_op.burst.addr_cycle, write_op.wdone_cycle,
-                                write_op.req_cycle, write_op.cmp_cycle, write_op.cmp_status)};
+        text = {
+          text,
+          $sformatf(
+              "\n    fence holds %s: AW %0d, last W %0d, request %0d, completion %0d status %0d",
+              write_op.describe(),
+              write_op.burst.addr_cycle,
+              write_op.wdone_cycle,
+              write_op.req_cycle,
+              write_op.cmp_cycle,
+              write_op.cmp_status
+          )
+        };
       end
       if (candidate.required_write != null) begin
-        text = {text, $sformatf("\n    newest same-stream write of the line %s: acknowledge %0d",
-                                candidate.required_write.describe(), candidate.required_write.ack_cycle)};
+        text = {
+          text,
+          $sformatf(
+              "\n    newest same-stream write of the line %s: acknowledge %0d",
+              candidate.required_write.describe(),
+              candidate.required_write.ack_cycle
+          )
+        };
       end
     end
     return text;
@@ -799,8 +916,9 @@ class mkc_tb_ref_model;
       foreach (pending_writes[request.line_addr][position]) begin
         mkc_tb_line_op candidate = pending_writes[request.line_addr][position];
         line_poison_t broken = buffer_errors.exists(candidate.uid) ? buffer_errors[candidate.uid] : '0;
-        if (candidate.mask == mask && mkc_tb_masked_equal(candidate.data, data, mask & ~chunk_bytes(broken)) &&
-            (candidate.poison | broken) == poison) begin
+        if (candidate.mask == mask && mkc_tb_masked_equal(
+                candidate.data, data, mask & ~chunk_bytes(broken)
+            ) && (candidate.poison | broken) == poison) begin
           chosen = position;
           break;
         end
@@ -810,12 +928,22 @@ class mkc_tb_ref_model;
     if (chosen < 0) begin
       if (pending_writes.exists(request.line_addr)) begin
         op = pending_writes[request.line_addr][0];
-        mkc_tb_error($sformatf("write tag %0d on line 0x%0h carries other data than the next write of the line, %s\n  mask %h seen %h\n  data seen %h\n  expected  %h\n  poison seen %h expected %h",
-                               tag, request.line_addr, op.describe(), mask, op.mask, data, op.data,
-                               poison, op.poison));
+        mkc_tb_error($sformatf(
+                     "write tag %0d on line 0x%0h carries other data than the next write of the line, %s\n  mask %h seen %h\n  data seen %h\n  expected  %h\n  poison seen %h expected %h",
+                     tag,
+                     request.line_addr,
+                     op.describe(),
+                     mask,
+                     op.mask,
+                     data,
+                     op.data,
+                     poison,
+                     op.poison
+                     ));
       end else begin
-        mkc_tb_error($sformatf("write tag %0d on line 0x%0h matches no accepted write",
-                               tag, request.line_addr));
+        mkc_tb_error($sformatf(
+                     "write tag %0d on line 0x%0h matches no accepted write", tag, request.line_addr
+                     ));
       end
       return;
     end
@@ -842,12 +970,17 @@ class mkc_tb_ref_model;
     end
     if (request.delayed) apply_timeout(op, request);
     if (op.must_not_send) begin
-      mkc_tb_error($sformatf("%s reached the fabric after a younger write of its stream committed",
-                             op.describe()));
+      mkc_tb_error(
+          $sformatf(
+          "%s reached the fabric after a younger write of its stream committed", op.describe()));
     end
     if (op.wdone_cycle < 0 || op.wdone_cycle >= request.cycle) begin
-      mkc_tb_error($sformatf("%s requested in cycle %0d before its last W beat was in (cycle %0d)",
-                             op.describe(), request.cycle, op.wdone_cycle));
+      mkc_tb_error($sformatf(
+                   "%s requested in cycle %0d before its last W beat was in (cycle %0d)",
+                   op.describe(),
+                   request.cycle,
+                   op.wdone_cycle
+                   ));
     end
     if (op.nosnoop && request.opcode != FAB_WR_NOSNOOP ||
         !op.nosnoop && op.mask == '1 && request.opcode != FAB_WR_FULL ||
@@ -866,14 +999,15 @@ class mkc_tb_ref_model;
     op.cmp_cycle  = cycle;
     op.cmp_status = status;
     if (status != FAB_OK) begin
-      expect_record((status == FAB_DATA_ERR) ? ERR_WR_CMP_DATA : ERR_WR_CMP_NONDATA, op.stream, 1, tag,
-                    op.line_addr, cycle, 1);
+      expect_record((status == FAB_DATA_ERR) ? ERR_WR_CMP_DATA : ERR_WR_CMP_NONDATA, op.stream, 1,
+                    tag, op.line_addr, cycle, 1);
       void'(add_failure(op, cycle, cycle, 1));
     end
   endfunction
 
   // A write of the stream fails in a cycle of [low, high].
-  function mkc_tb_failure add_failure(mkc_tb_line_op failed, longint low, longint high, bit definite);
+  function mkc_tb_failure add_failure(mkc_tb_line_op failed, longint low, longint high,
+                                      bit definite);
     mkc_tb_failure      failure = new();
     mkc_tb_stream_event event_item = new();
     int                 stream = failed.stream;
@@ -902,7 +1036,8 @@ class mkc_tb_ref_model;
         foreach (op.fence[index]) if (op.fence[index] == failed && definite) op.must_error = 1;
       end
     end
-    if (cfg.verbose > 0) mkc_tb_note($sformatf("failure of %s in [%0d, %0d]", failed.describe(), low, high));
+    if (cfg.verbose > 0)
+      mkc_tb_note($sformatf("failure of %s in [%0d, %0d]", failed.describe(), low, high));
     return failure;
   endfunction
 
@@ -914,18 +1049,25 @@ class mkc_tb_ref_model;
     end
     op = tag_op[tag];
     if (op.cmp_cycle < 0 || op.cmp_cycle >= cycle) begin
-      mkc_tb_error($sformatf("acknowledge of %s before the cycle after its completion", op.describe()));
+      mkc_tb_error($sformatf(
+                   "acknowledge of %s before the cycle after its completion", op.describe()));
     end
     if (commit) begin
       if (op.cmp_status != FAB_OK) begin
-        mkc_tb_error($sformatf("commit of %s after completion status %0d", op.describe(), op.cmp_status));
+        mkc_tb_error($sformatf(
+                     "commit of %s after completion status %0d", op.describe(), op.cmp_status));
       end
       if (op.must_abort) mkc_tb_error($sformatf("commit of failed %s", op.describe()));
       foreach (failures[op.stream][position]) begin
         mkc_tb_failure failure = failures[op.stream][position];
         if (failure_forbids_commit(failure, op) && cycle > failure.high + FAIL_COMMIT_WINDOW) begin
-          mkc_tb_error($sformatf("commit of %s in cycle %0d after an older write of its stream failed in cycle %0d (AW cycle %0d)",
-                                 op.describe(), cycle, failure.high, op.burst.addr_cycle));
+          mkc_tb_error($sformatf(
+                       "commit of %s in cycle %0d after an older write of its stream failed in cycle %0d (AW cycle %0d)",
+                       op.describe(),
+                       cycle,
+                       failure.high,
+                       op.burst.addr_cycle
+                       ));
         end
       end
       if (!op.relaxed) check_strict_commit(op, cycle);
@@ -934,7 +1076,7 @@ class mkc_tb_ref_model;
       commit_cycles.push_back(cycle);
       if (op.wdone_cycle >= 0) begin
         write_fabric_time_sum += cycle - op.req_cycle;
-        write_overhead_sum    += op.req_cycle - op.wdone_cycle;
+        write_overhead_sum += op.req_cycle - op.wdone_cycle;
         write_lifetime_count++;
       end
     end else begin
@@ -961,7 +1103,8 @@ class mkc_tb_ref_model;
   function bit reenabled_after(int stream, mkc_tb_failure failure, longint accepted);
     foreach (stream_events[stream][position]) begin
       mkc_tb_stream_event event_item = stream_events[stream][position];
-      if (event_item.kind == 2 && event_item.low > failure.high && event_item.high < accepted) return 1;
+      if (event_item.kind == 2 && event_item.low > failure.high && event_item.high < accepted)
+        return 1;
     end
     return 0;
   endfunction
@@ -972,8 +1115,11 @@ class mkc_tb_ref_model;
       if (older.age >= op.age) break;
       if (older.ack_cycle >= 0 && older.ack_cycle < cycle) continue;
       if (older.req_cycle >= 0 || !older.may_drop) begin
-        mkc_tb_error($sformatf("strict commit of %s while older %s is not acknowledged",
-                               op.describe(), older.describe()));
+        mkc_tb_error($sformatf(
+                     "strict commit of %s while older %s is not acknowledged",
+                     op.describe(),
+                     older.describe()
+                     ));
       end else begin
         older.must_not_send = 1;
       end
@@ -991,8 +1137,8 @@ class mkc_tb_ref_model;
   endfunction
 
   // A read flit is at the port: remember what the home sent.
-  function void fabric_read_flit(int tag, int row, int status, line_poison_t poison, line_data_t data,
-                                 bit last, longint cycle);
+  function void fabric_read_flit(int tag, int row, int status, line_poison_t poison,
+                                 line_data_t data, bit last, longint cycle);
     mkc_tb_line_op op;
     int            chunks = cfg.row_bytes / 8;
     if (!tag_op.exists(tag)) begin
@@ -1016,8 +1162,8 @@ class mkc_tb_ref_model;
     end
     op.rows_from_home[row] = 1'b1;
     op.row_status[row]     = status;
-    for (int chunk = 0; chunk < chunks; chunk++) op.row_poison[row * chunks + chunk] = poison[chunk];
-    op.row_data[row * cfg.row_bytes * 8 +: 256] = data[255:0];
+    for (int chunk = 0; chunk < chunks; chunk++) op.row_poison[row*chunks+chunk] = poison[chunk];
+    op.row_data[row*cfg.row_bytes*8+:256] = data[255:0];
     if (cfg.row_bytes == LINE_BYTES) op.row_data = data;
     if (last) begin
       note_read_errors(op, tag, cycle);
@@ -1035,9 +1181,11 @@ class mkc_tb_ref_model;
       if (op.rows_from_home[row] && op.row_status[row] != FAB_OK) status_error = 1;
     end
     if (status_error) begin
-      expect_record(ERR_RD_DATA, op.stream, 1, tag, op.line_addr, cycle, !op.timeout_possible, !op.match_unique);
+      expect_record(ERR_RD_DATA, op.stream, 1, tag, op.line_addr, cycle, !op.timeout_possible,
+                    !op.match_unique);
     end else if (op.row_poison != '0) begin
-      expect_record(ERR_RD_POISON, op.stream, 1, tag, op.line_addr, cycle, !op.timeout_possible, !op.match_unique);
+      expect_record(ERR_RD_POISON, op.stream, 1, tag, op.line_addr, cycle, !op.timeout_possible,
+                    !op.match_unique);
     end
   endfunction
 
@@ -1045,15 +1193,15 @@ class mkc_tb_ref_model;
   // defined data.
   static function line_mask_t chunk_bytes(line_poison_t chunks);
     line_mask_t mask = '0;
-    for (int chunk = 0; chunk < CHUNKS; chunk++) if (chunks[chunk]) mask[chunk * 8 +: 8] = 8'hFF;
+    for (int chunk = 0; chunk < CHUNKS; chunk++) if (chunks[chunk]) mask[chunk*8+:8] = 8'hFF;
     return mask;
   endfunction
 
   // ERROR LOG
   // A read request names no stream, so when two reads of one line wait the model may have
   // given the request to the wrong one. Its record may then carry either stream.
-  function void expect_record(int kind, int stream, bit tag_valid, int tag, longint line, longint cycle,
-                              bit definite, bit any_stream = 0);
+  function void expect_record(int kind, int stream, bit tag_valid, int tag, longint line,
+                              longint cycle, bit definite, bit any_stream = 0);
     mkc_tb_log_record record = new();
     bit               counted = kind <= int'(ERR_STREAM_RANGE) && stream < cfg.num_streams;
     record.kind       = kind;
@@ -1064,7 +1212,8 @@ class mkc_tb_ref_model;
     record.cycle      = cycle;
     record.any_stream = any_stream;
     if (any_stream) begin
-      for (int other = 0; other < cfg.num_streams && other < MAX_STREAMS; other++) stream_errors_possible[other]++;
+      for (int other = 0; other < cfg.num_streams && other < MAX_STREAMS; other++)
+      stream_errors_possible[other]++;
       counted = 0;
     end
     if (definite) begin
@@ -1109,7 +1258,8 @@ class mkc_tb_ref_model;
       return;
     end
     if (!seen.tag_valid && (seen.tag != 0 || seen.line_addr != 0)) begin
-      mkc_tb_error($sformatf("log record without a tag carries a tag or line: %s", seen.describe()));
+      mkc_tb_error($sformatf("log record without a tag carries a tag or line: %s", seen.describe()
+                   ));
     end
     foreach (log_exact[seen.kind][position]) begin
       mkc_tb_log_record match = log_exact[seen.kind][position];
@@ -1136,9 +1286,13 @@ class mkc_tb_ref_model;
         seen.stream < cfg.num_streams) begin
       return;
     end
-    mkc_tb_error($sformatf("log record %s matches no expected event%s", seen.describe(),
-                           (log_exact[seen.kind].size() > 0) ?
-                           $sformatf(", next expected of its type: %s", log_exact[seen.kind][0].describe()) : ""));
+    mkc_tb_error($sformatf(
+                 "log record %s matches no expected event%s",
+                 seen.describe(),
+                 (log_exact[seen.kind].size() > 0) ? $sformatf(
+                     ", next expected of its type: %s", log_exact[seen.kind][0].describe()
+                 ) : ""
+                 ));
   endfunction
 
   // Responses held back by the home. A write is only known once its data has arrived, so the
@@ -1164,9 +1318,12 @@ class mkc_tb_ref_model;
     if (arrival >= 0 && arrival < low) return;
     op.timeout_possible = 1;
     expect_record(request.is_write ? ERR_WR_TIMEOUT : ERR_RD_TIMEOUT, op.stream, 1, request.tag,
-                  op.line_addr, low, arrival < 0 || arrival > high, !request.is_write && !op.match_unique);
-    if (request.is_write) void'(add_failure(op, low, (arrival >= 0 && arrival < high) ? arrival : high,
-                                      arrival < 0 || arrival > high));
+                  op.line_addr, low, arrival < 0 || arrival > high,
+                  !request.is_write && !op.match_unique);
+    if (request.is_write)
+      void'(add_failure(
+          op, low, (arrival >= 0 && arrival < high) ? arrival : high, arrival < 0 || arrival > high
+      ));
   endfunction
 
   // UNSENT TIMEOUTS
@@ -1182,7 +1339,8 @@ class mkc_tb_ref_model;
       mkc_tb_setting setting   = timeout_writes[stream][position];
       longint        effective = setting.cycle + 1;
       if (effective <= from || setting.value == 0) continue;
-      if (effective + 256 * longint'(setting.value) < best) best = effective + 256 * longint'(setting.value);
+      if (effective + 256 * longint'(setting.value) < best)
+        best = effective + 256 * longint'(setting.value);
     end
     return best;
   endfunction
@@ -1193,7 +1351,8 @@ class mkc_tb_ref_model;
     foreach (op.fence[index]) begin
       mkc_tb_line_op write_op = op.fence[index];
       longint        cleared  = NEVER;
-      if (write_op.cmp_status == FAB_OK && write_op.cmp_cycle >= 0) cleared = write_op.cmp_cycle + 1;
+      if (write_op.cmp_status == FAB_OK && write_op.cmp_cycle >= 0)
+        cleared = write_op.cmp_cycle + 1;
       if (write_op.ack_cycle >= 0 && write_op.ack_cycle < cleared) cleared = write_op.ack_cycle;
       if (write_op.may_drop && write_op.req_cycle < 0) cleared = -1;
       if (cleared > latest) latest = cleared;
@@ -1203,7 +1362,8 @@ class mkc_tb_ref_model;
 
   function bit timeout_changed(int stream, longint from, longint to);
     foreach (timeout_writes[stream][position]) begin
-      if (timeout_writes[stream][position].cycle >= from && timeout_writes[stream][position].cycle < to) return 1;
+      if (timeout_writes[stream][position].cycle >= from && timeout_writes[stream][position].cycle < to)
+        return 1;
     end
     return 0;
   endfunction
@@ -1245,7 +1405,7 @@ class mkc_tb_ref_model;
       unsent_idle.push_back(op);
       return;
     end
-    while (position > 0 && unsent_due[unsent_watch[position - 1].uid] > due) position--;
+    while (position > 0 && unsent_due[unsent_watch[position-1].uid] > due) position--;
     unsent_watch.insert(position, op);
   endfunction
 
@@ -1282,8 +1442,17 @@ class mkc_tb_ref_model;
     end
     while (unsent_required.size() > 0 && unsent_deadline[unsent_required[0].uid] <= cycle) begin
       mkc_tb_line_op op = unsent_required.pop_front();
-      if (!unsent_waiting(op) || !unsent_armed.exists(op.uid) || covered_by_other_failure(op) ||
-          unlinked_write_on(op.line_addr) || timeout_changed(op.stream, unsent_from[op.uid], cycle)) begin
+      if (!unsent_waiting(
+              op
+          ) || !unsent_armed.exists(
+              op.uid
+          ) || covered_by_other_failure(
+              op
+          ) || unlinked_write_on(
+              op.line_addr
+          ) || timeout_changed(
+              op.stream, unsent_from[op.uid], cycle
+          )) begin
         continue;
       end
       require_unsent(op, cycle);
@@ -1296,8 +1465,8 @@ class mkc_tb_ref_model;
     unsent_armed[op.uid] = op;
     op.timeout_possible  = 1;
     if (op.is_write) op.may_drop = 1;
-    expect_record(op.is_write ? ERR_WR_TIMEOUT : ERR_RD_TIMEOUT, op.stream, 1, 0, op.line_addr, low, 0,
-                  !op.is_write && op.match_shared);
+    expect_record(op.is_write ? ERR_WR_TIMEOUT : ERR_RD_TIMEOUT, op.stream, 1, 0, op.line_addr, low,
+                  0, !op.is_write && op.match_shared);
     record        = log_possible[log_possible.size() - 1];
     record.op_uid = op.uid;
     record.tag    = -1;
@@ -1307,7 +1476,8 @@ class mkc_tb_ref_model;
       unsent_failure[op.uid] = add_failure(op, low, NEVER, 0);
       op.must_abort = failed;
     end
-    if (cfg.verbose > 0) mkc_tb_note($sformatf("%s may time out unsent from cycle %0d", op.describe(), low));
+    if (cfg.verbose > 0)
+      mkc_tb_note($sformatf("%s may time out unsent from cycle %0d", op.describe(), low));
   endfunction
 
   // The WLAST op of an early-mode burst answered OKAY was ready by the B cycle.
@@ -1315,10 +1485,17 @@ class mkc_tb_ref_model;
     int     ticks = timeout_at(op.stream, cycle);
     longint deadline;
     int     position = unsent_required.size();
-    if (ticks == 0 || !unsent_waiting(op) || !unsent_from.exists(op.uid) || unsent_deadline.exists(op.uid)) return;
+    if (ticks == 0 || !unsent_waiting(
+            op
+        ) || !unsent_from.exists(
+            op.uid
+        ) || unsent_deadline.exists(
+            op.uid
+        ))
+      return;
     deadline = cycle + 256 * longint'(ticks + 2) + cfg.num_wr_trackers + 3;
     unsent_deadline[op.uid] = deadline;
-    while (position > 0 && unsent_deadline[unsent_required[position - 1].uid] > deadline) position--;
+    while (position > 0 && unsent_deadline[unsent_required[position-1].uid] > deadline) position--;
     unsent_required.insert(position, op);
   endfunction
 
@@ -1341,13 +1518,14 @@ class mkc_tb_ref_model;
     if (unsent_failure.exists(op.uid)) begin
       failure = unsent_failure[op.uid];
       if (!failure.definite || failure.high > cycle) begin
-        failure.definite         = 1;
+        failure.definite = 1;
         if (failure.high > cycle) failure.high = cycle;
         failure.state_event.high = failure.high + FAIL_ACCEPT_WINDOW;
       end
     end
     op.must_not_send = 1;
-    if (cfg.verbose > 0) mkc_tb_note($sformatf("%s must have timed out unsent by cycle %0d", op.describe(), cycle));
+    if (cfg.verbose > 0)
+      mkc_tb_note($sformatf("%s must have timed out unsent by cycle %0d", op.describe(), cycle));
   endfunction
 
   // The op sent its request, so it did not time out before it. A record already popped for it
@@ -1361,17 +1539,26 @@ class mkc_tb_ref_model;
     if (kept < 0) begin
       foreach (log_possible[position]) begin
         mkc_tb_log_record other = log_possible[position];
-        if (kept < 0 && other.op_uid >= 0 && other.op_uid != op.uid && same_unsent(other, record)) begin
+        if (kept < 0 && other.op_uid >= 0 && other.op_uid != op.uid && same_unsent(
+                other, record
+            )) begin
           kept = position;
         end
       end
     end
     if (kept < 0 && unsent_deadline.exists(op.uid) && sent_cycle >= unsent_deadline[op.uid]) begin
-      mkc_tb_error($sformatf("%s sent its request in cycle %0d, it must have timed out by cycle %0d",
-                             op.describe(), sent_cycle, unsent_deadline[op.uid]));
+      mkc_tb_error($sformatf(
+                   "%s sent its request in cycle %0d, it must have timed out by cycle %0d",
+                   op.describe(),
+                   sent_cycle,
+                   unsent_deadline[op.uid]
+                   ));
     end else if (kept < 0) begin
-      mkc_tb_error($sformatf("%s sent its request in cycle %0d after its timeout record was logged",
-                             op.describe(), sent_cycle));
+      mkc_tb_error($sformatf(
+                   "%s sent its request in cycle %0d after its timeout record was logged",
+                   op.describe(),
+                   sent_cycle
+                   ));
     end else begin
       mkc_tb_log_record removed = log_possible[kept];
       log_possible.delete(kept);
@@ -1397,7 +1584,8 @@ class mkc_tb_ref_model;
 
   function void count_stream_possible(mkc_tb_log_record record, int change);
     if (record.any_stream) begin
-      for (int other = 0; other < cfg.num_streams && other < MAX_STREAMS; other++) stream_errors_possible[other] += change;
+      for (int other = 0; other < cfg.num_streams && other < MAX_STREAMS; other++)
+      stream_errors_possible[other] += change;
     end else if (record.stream < cfg.num_streams) begin
       stream_errors_possible[record.stream] += change;
     end
@@ -1435,7 +1623,8 @@ class mkc_tb_ref_model;
     int            high = (match.kind == int'(ERR_WR_TIMEOUT)) ? cfg.num_wr_trackers :
                           cfg.num_wr_trackers + cfg.num_rd_trackers;
     if (seen.tag < low || seen.tag >= high) begin
-      mkc_tb_error($sformatf("timeout record %s carries a tag outside its trackers", seen.describe()));
+      mkc_tb_error($sformatf("timeout record %s carries a tag outside its trackers", seen.describe()
+                   ));
     end
     if (!unsent_armed.exists(match.op_uid)) return;
     op = unsent_armed[match.op_uid];
@@ -1458,8 +1647,9 @@ class mkc_tb_ref_model;
     if (!burst.is_write || !burst.late_mode || burst.no_fabric) return 0;
     foreach (burst.ops[position]) begin
       int tag = burst.ops[position].tag;
-      if (burst.ops[position].ack_cycle < 0 && tag >= 0 && requests.exists(tag) &&
-          requests[tag].delayed && requests[tag].arrival < 0) begin
+      if (burst.ops[position].ack_cycle < 0 && tag >= 0 && requests.exists(
+              tag
+          ) && requests[tag].delayed && requests[tag].arrival < 0) begin
         return 1;
       end
     end
@@ -1501,8 +1691,11 @@ class mkc_tb_ref_model;
     end
     foreach (r_queue[id]) begin
       foreach (r_queue[id][position]) begin
-        mkc_tb_error($sformatf("R incomplete for %s (%0d beats)", r_queue[id][position].describe(),
-                               r_queue[id][position].r_beats_done));
+        mkc_tb_error($sformatf(
+                     "R incomplete for %s (%0d beats)",
+                     r_queue[id][position].describe(),
+                     r_queue[id][position].r_beats_done
+                     ));
       end
     end
     for (int stream = 0; stream < MAX_STREAMS; stream++) begin
@@ -1514,7 +1707,8 @@ class mkc_tb_ref_model;
       end
     end
     foreach (requests[tag]) begin
-      if (requests[tag].refused) mkc_tb_error($sformatf("tag %0d was refused and never resent", tag));
+      if (requests[tag].refused)
+        mkc_tb_error($sformatf("tag %0d was refused and never resent", tag));
     end
   endfunction
 
@@ -1522,12 +1716,12 @@ class mkc_tb_ref_model;
     int shown = 0;
     foreach (b_queue[id]) begin
       mkc_tb_burst burst = b_queue[id][0];
-      $display("  waiting for B: %s, AW %0d, WLAST %0d, %0d W beats", burst.describe(), burst.addr_cycle,
-               burst.wlast_cycle, burst.w_beats_done);
+      $display("  waiting for B: %s, AW %0d, WLAST %0d, %0d W beats", burst.describe(),
+               burst.addr_cycle, burst.wlast_cycle, burst.w_beats_done);
       foreach (burst.ops[position]) begin
         mkc_tb_line_op op = burst.ops[position];
-        $display("    %s tag %0d request %0d completion %0d acknowledge %0d", op.describe(), op.tag,
-                 op.req_cycle, op.cmp_cycle, op.ack_cycle);
+        $display("    %s tag %0d request %0d completion %0d acknowledge %0d", op.describe(),
+                 op.tag, op.req_cycle, op.cmp_cycle, op.ack_cycle);
       end
     end
     foreach (r_queue[id]) begin
@@ -1536,8 +1730,8 @@ class mkc_tb_ref_model;
                burst.r_beats_done);
       foreach (burst.ops[position]) begin
         mkc_tb_line_op op = burst.ops[position];
-        $display("    %s tag %0d request %0d rows from home %b", op.describe(), op.tag, op.req_cycle,
-                 op.rows_from_home);
+        $display("    %s tag %0d request %0d rows from home %b", op.describe(), op.tag,
+                 op.req_cycle, op.rows_from_home);
       end
     end
     foreach (requests[tag]) begin
@@ -1559,8 +1753,9 @@ class mkc_tb_ref_model;
     for (int stream = 0; stream < MAX_STREAMS; stream++) begin
       foreach (stream_writes[stream][position]) begin
         mkc_tb_line_op op = stream_writes[stream][position];
-        if (op.ack_cycle < 0 && !op.may_drop && !(op.tag >= 0 && requests.exists(op.tag) &&
-                                                  requests[op.tag].delayed && requests[op.tag].arrival < 0)) begin
+        if (op.ack_cycle < 0 && !op.may_drop && !(op.tag >= 0 && requests.exists(
+                op.tag
+            ) && requests[op.tag].delayed && requests[op.tag].arrival < 0)) begin
           return 0;
         end
       end

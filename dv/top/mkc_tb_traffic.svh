@@ -51,7 +51,8 @@ class mkc_tb_traffic;
     base_line = (longint'($urandom_range(16'h7FFF)) << 26) | (longint'($urandom_range(15)) << 22);
     for (int stream = 0; stream < cfg.num_streams; stream++) streams.push_back(stream);
     for (int count = 0; count < cfg.num_ids; count++) ids.push_back($urandom_range(1023));
-    for (int count = 0; count < 2; count++) shared_lines.push_back(base_line + 24'hC00000 + count * 37);
+    for (int count = 0; count < 2; count++)
+      shared_lines.push_back(base_line + 24'hC00000 + count * 37);
   endfunction
 
   // Everything in flight on the AXI side is lost on reset.
@@ -66,7 +67,8 @@ class mkc_tb_traffic;
 
   function void use_streams(int count);
     streams.delete();
-    for (int stream = 0; stream < count && stream < cfg.num_streams; stream++) streams.push_back(stream);
+    for (int stream = 0; stream < count && stream < cfg.num_streams; stream++)
+    streams.push_back(stream);
   endfunction
 
   function void use_ids(int count);
@@ -88,14 +90,14 @@ class mkc_tb_traffic;
   endfunction
 
   function int random_id();
-    return ids[$urandom_range(ids.size() - 1)];
+    return ids[$urandom_range(ids.size()-1)];
   endfunction
 
   function int random_stream();
     if (mkc_tb_percent(out_of_range_percent) && cfg.num_streams < MAX_STREAMS) begin
       return mkc_tb_range(cfg.num_streams, MAX_STREAMS - 1);
     end
-    return streams[$urandom_range(streams.size() - 1)];
+    return streams[$urandom_range(streams.size()-1)];
   endfunction
 
   // BURSTS
@@ -167,13 +169,14 @@ class mkc_tb_traffic;
       for (int lane = low; lane <= high; lane++) strobe[lane] = 1'b1;
       if (!full && mkc_tb_percent(cfg.sparse_percent)) begin
         beat_strb_t sparse;
-        for (int word = 0; word < 2; word++) sparse[word * 32 +: 32] = $urandom();
+        for (int word = 0; word < 2; word++) sparse[word*32+:32] = $urandom();
         if (mkc_tb_percent(30)) sparse = sparse & {$urandom(), $urandom()};
         strobe = strobe & sparse;
       end
       burst.wdata.push_back(mkc_tb_random_line());
       burst.wstrb.push_back(strobe);
-      burst.wuser.push_back(mkc_tb_percent(cfg.poison_percent) ? beat_poison_t'($urandom_range(255)) : '0);
+      burst.wuser.push_back(mkc_tb_percent(cfg.poison_percent) ? beat_poison_t'($urandom_range(255
+                            )) : '0);
     end
     burst.merge_write_data(cfg.row_bytes);
   endfunction
@@ -229,14 +232,15 @@ class mkc_tb_traffic;
       burst.len     = (burst.size == 3) ? 0 : cfg.rows_per_line - 1;
       fill_write_data(burst, 1);
       burst.is_flag = 1;
-      foreach (data_since_flag[stream][position]) burst.flag_deps.push_back(data_since_flag[stream][position]);
+      foreach (data_since_flag[stream][position])
+      burst.flag_deps.push_back(data_since_flag[stream][position]);
       data_since_flag[stream].delete();
       flag_sequence[stream]++;
       observer.add_flag_line(flag_line(stream));
     end else begin
       burst = new_burst(1, stream);
       if (mkc_tb_percent(shared_percent)) begin
-        longint line = shared_lines[$urandom_range(shared_lines.size() - 1)];
+        longint line = shared_lines[$urandom_range(shared_lines.size()-1)];
         shape_burst(burst, line, 1);
       end else begin
         shape_burst(burst, data_line(in_range ? stream : 0), region_lines);
@@ -259,16 +263,16 @@ class mkc_tb_traffic;
     int          choice = $urandom_range(99);
     bit          in_range = stream < cfg.num_streams;
     if (choice < shared_percent) begin
-      shape_burst(burst, shared_lines[$urandom_range(shared_lines.size() - 1)], 1);
+      shape_burst(burst, shared_lines[$urandom_range(shared_lines.size()-1)], 1);
     end else if (in_range && choice < 40 && recent_writes[stream].size() > 0) begin
       // strict read of a line its own stream just wrote
-      mkc_tb_line_op op = recent_writes[stream][$urandom_range(recent_writes[stream].size() - 1)];
+      mkc_tb_line_op op = recent_writes[stream][$urandom_range(recent_writes[stream].size()-1)];
       burst.relaxed = 0;
       shape_burst(burst, op.line_addr, 1);
     end else if (choice < 55) begin
-      shape_burst(burst, flag_line(streams[$urandom_range(streams.size() - 1)]), 1);
+      shape_burst(burst, flag_line(streams[$urandom_range(streams.size()-1)]), 1);
     end else if (choice < 70) begin
-      shape_burst(burst, data_line(streams[$urandom_range(streams.size() - 1)]), region_lines);
+      shape_burst(burst, data_line(streams[$urandom_range(streams.size()-1)]), region_lines);
     end else begin
       shape_burst(burst, data_line(in_range ? stream : 0), region_lines);
     end
@@ -293,8 +297,15 @@ class mkc_tb_traffic;
           if (write_tokens < lines) break;
           write_tokens -= lines;
           if (write_cursor + lines > stream_lines) write_cursor = 0;
-          burst = make_full_write(streams[0], data_line(streams[0]) + write_cursor, lines,
-                                  ids[writes_made % ids.size()], 0);
+          burst = make_full_write(
+              streams[0],
+              data_line(
+                  streams[0]
+              ) + write_cursor,
+              lines,
+              ids[writes_made%ids.size()],
+              0
+          );
           aw_queue.push_back(burst);
           write_cursor += lines;
           writes_made++;

@@ -11,9 +11,9 @@ module tb_iocu
   parameter int unsigned NUM_STREAMS     = 32,
   parameter int unsigned NUM_SLICES      = 8
 );
-  localparam int unsigned STRB_W   = DATA_WIDTH / 8;
+  localparam int unsigned STRB_W = DATA_WIDTH / 8;
   localparam int unsigned POISON_W = DATA_WIDTH / 64;
-  localparam longint      NEVER    = 64'h7FFF_FFFF_FFFF_FFFF;
+  localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
 
   // CLOCK AND RESET
   logic clk   = 1'b0;
@@ -203,7 +203,7 @@ module tb_iocu
   bit              apb_polling;         // background register polls are no progress
 
   // INTERRUPT LATENCY
-  localparam int   IRQ_LATENCY_LIMIT = 16;
+  localparam int IRQ_LATENCY_LIMIT = 16;
   logic [15:0]     int_mask_shadow = INT_MASK_RESET;
   longint          irq_pending[$];      // failing completions waiting for irq
   int              irq_latency_max = -1;
@@ -285,7 +285,7 @@ module tb_iocu
     // Released at this edge: the next edge is the first to see rst_n high and starts cycle 1.
     if (in_reset) begin
       if (!reset_handled) reset_models();
-      rst_n               <= 1'b1;
+      rst_n <= 1'b1;
       release_request     = 0;
       reset_release_cycle = cycle + 2;
       drive_idle();
@@ -358,11 +358,24 @@ module tb_iocu
     if (apb_psel && apb_penable && apb_pready && !apb_polling) last_progress = cycle;
 
     if (cfg.verbose > 2 && cycle < reset_release_cycle + 40 || cycle >= cfg.trace_from && cycle < cfg.trace_to) begin
-      mkc_tb_note($sformatf("ports: rx valid %b%b%b credit %b%b%b, tx credit %b%b%b%b valid %b%b%b%b, pready %b",
-                            fab_rxreq_valid, fab_rxrsp_valid, fab_rxdat_valid, fab_rxreq_credit,
-                            fab_rxrsp_credit, fab_rxdat_credit, fab_txreq_rd_credit, fab_txreq_wr_credit,
-                            fab_txrsp_credit, fab_txdat_credit, fab_txreq_rd_valid, fab_txreq_wr_valid,
-                            fab_txrsp_valid, fab_txdat_valid, apb_pready));
+      mkc_tb_note($sformatf(
+                  "ports: rx valid %b%b%b credit %b%b%b, tx credit %b%b%b%b valid %b%b%b%b, pready %b",
+                  fab_rxreq_valid,
+                  fab_rxrsp_valid,
+                  fab_rxdat_valid,
+                  fab_rxreq_credit,
+                  fab_rxrsp_credit,
+                  fab_rxdat_credit,
+                  fab_txreq_rd_credit,
+                  fab_txreq_wr_credit,
+                  fab_txrsp_credit,
+                  fab_txdat_credit,
+                  fab_txreq_rd_valid,
+                  fab_txreq_wr_valid,
+                  fab_txrsp_valid,
+                  fab_txdat_valid,
+                  apb_pready
+                  ));
     end
 
     observer.step(cycle);
@@ -370,9 +383,14 @@ module tb_iocu
     drive_axi();
 
     if (cfg.verbose > 0 && cycle % 5000 == 0) begin
-      mkc_tb_note($sformatf("progress: B %0d, R bursts %0d, lines committed %0d, read %0d, open bursts %0d",
-                            ref_model.b_count, ref_model.r_burst_count, ref_model.lines_committed,
-                            ref_model.lines_read, ref_model.bursts_open));
+      mkc_tb_note($sformatf(
+                  "progress: B %0d, R bursts %0d, lines committed %0d, read %0d, open bursts %0d",
+                  ref_model.b_count,
+                  ref_model.r_burst_count,
+                  ref_model.lines_committed,
+                  ref_model.lines_read,
+                  ref_model.bursts_open
+                  ));
     end
     if (cycle == cfg.dump_at) begin
       mkc_tb_note("state dump");
@@ -405,8 +423,12 @@ module tb_iocu
       if (latency > irq_latency_max) irq_latency_max = latency;
       irq_latency_count++;
       if (latency > IRQ_LATENCY_LIMIT) begin
-        mkc_tb_error($sformatf("irq high %0d cycles after the failing completion in cycle %0d, limit %0d",
-                               latency, irq_pending[position], IRQ_LATENCY_LIMIT));
+        mkc_tb_error($sformatf(
+                     "irq high %0d cycles after the failing completion in cycle %0d, limit %0d",
+                     latency,
+                     irq_pending[position],
+                     IRQ_LATENCY_LIMIT
+                     ));
       end
     end
     irq_pending.delete();
@@ -429,9 +451,11 @@ module tb_iocu
 
   // AXI MASTER
   function automatic void drive_axi();
-    if (aw_current == null && traffic.aw_queue.size() > 0 && mkc_tb_percent(cfg.aw_valid_percent) &&
-        (cfg.write_line_limit == 0 || ref_model.write_lines_open == 0 ||
-         ref_model.write_lines_open + traffic.aw_queue[0].ops.size() <= cfg.write_line_limit)) begin
+    if (aw_current == null && traffic.aw_queue.size() > 0 && mkc_tb_percent(
+            cfg.aw_valid_percent
+        ) && (cfg.write_line_limit == 0 || ref_model.write_lines_open == 0 ||
+              ref_model.write_lines_open + traffic.aw_queue[0].ops.size() <=
+              cfg.write_line_limit)) begin
       aw_current = traffic.aw_queue.pop_front();
       aw_current.w_ready_cycle = aw_current.w_early ? cycle + 1 : NEVER;
       w_list.push_back(aw_current);
@@ -446,8 +470,9 @@ module tb_iocu
       axi_awuser  <= {aw_current.nosnoop, aw_current.relaxed, 5'(aw_current.stream)};
     end
 
-    if (!w_driving && w_list.size() > 0 && w_list[0].w_ready_cycle <= cycle + 1 &&
-        mkc_tb_percent(cfg.w_valid_percent)) begin
+    if (!w_driving && w_list.size() > 0 && w_list[0].w_ready_cycle <= cycle + 1 && mkc_tb_percent(
+            cfg.w_valid_percent
+        )) begin
       w_driving = 1;
     end
     axi_wvalid <= w_driving;
@@ -458,7 +483,9 @@ module tb_iocu
       axi_wlast <= (w_beat_index == w_list[0].len);
     end
 
-    if (ar_current == null && traffic.ar_queue.size() > 0 && mkc_tb_percent(cfg.ar_valid_percent)) begin
+    if (ar_current == null && traffic.ar_queue.size() > 0 && mkc_tb_percent(
+            cfg.ar_valid_percent
+        )) begin
       ar_current = traffic.ar_queue.pop_front();
     end
     axi_arvalid <= (ar_current != null);
@@ -499,7 +526,7 @@ module tb_iocu
     slverr       = apb_pslverr;
     if (write && address == int'(REG_INT_MASK) && !slverr) begin
       for (int lane = 0; lane < 2; lane++) begin
-        if (strobe[lane]) int_mask_shadow[lane * 8 +: 8] = wdata[lane * 8 +: 8];
+        if (strobe[lane]) int_mask_shadow[lane*8+:8] = wdata[lane*8+:8];
       end
       int_mask_shadow[14:13] = 2'b00;
     end
@@ -524,12 +551,16 @@ module tb_iocu
     bit          slverr;
     apb_read(address, rdata, slverr);
     if (slverr != expect_error) begin
-      mkc_tb_error($sformatf("APB read of %s (0x%03h) PSLVERR %0d, expected %0d", name, address,
-                             slverr, expect_error));
+      mkc_tb_error(
+          $sformatf(
+          "APB read of %s (0x%03h) PSLVERR %0d, expected %0d", name, address, slverr, expect_error
+          ));
     end
     if (rdata !== expected) begin
-      mkc_tb_error($sformatf("APB read of %s (0x%03h) returned 0x%08h, expected 0x%08h", name, address,
-                             rdata, expected));
+      mkc_tb_error(
+          $sformatf(
+          "APB read of %s (0x%03h) returned 0x%08h, expected 0x%08h", name, address, rdata, expected
+          ));
     end
   endtask
 
@@ -561,7 +592,8 @@ module tb_iocu
     forever begin
       @(posedge clk);
       if (traffic.done() && aw_current == null && ar_current == null && w_list.size() == 0 &&
-          ref_model.quiet() && home.idle()) break;
+          ref_model.quiet() && home.idle())
+        break;
     end
     wait_cycles(8);
   endtask
@@ -588,16 +620,21 @@ module tb_iocu
         mkc_tb_version version = state.versions[position];
         if (version.writer == null) continue;
         if (version.writer.age < newest) begin
-          mkc_tb_error($sformatf("line 0x%0h: %s became visible after a younger write of the line",
-                                 line, version.writer.describe()));
+          mkc_tb_error($sformatf(
+                       "line 0x%0h: %s became visible after a younger write of the line",
+                       line,
+                       version.writer.describe()
+                       ));
         end
         newest = int'(version.writer.age);
         for (int byte_index = 0; byte_index < LINE_BYTES; byte_index++) begin
-          if (version.mask[byte_index]) expected[byte_index * 8 +: 8] = version.writer.data[byte_index * 8 +: 8];
+          if (version.mask[byte_index])
+            expected[byte_index*8+:8] = version.writer.data[byte_index*8+:8];
         end
       end
       if (expected !== state.data) begin
-        mkc_tb_error($sformatf("line 0x%0h ends as\n  %h\n  expected %h", line, state.data, expected));
+        mkc_tb_error($sformatf("line 0x%0h ends as\n  %h\n  expected %h", line, state.data, expected
+                     ));
       end
     end
   endfunction
@@ -605,12 +642,15 @@ module tb_iocu
   function automatic void finish_test();
     if (test_done) return;
     test_done = 1;
-    $display("SUMMARY: cycles %0d, bursts B %0d R %0d, lines committed %0d aborted %0d read %0d, retries %0d, home waits %0d, flags checked %0d",
-             cycle, ref_model.b_count, ref_model.r_burst_count, ref_model.lines_committed,
-             ref_model.lines_aborted, ref_model.lines_read, home.retries, home.blocked_waits,
-             observer.flags_checked);
+    $display(
+        "SUMMARY: cycles %0d, bursts B %0d R %0d, lines committed %0d aborted %0d read %0d, retries %0d, home waits %0d, flags checked %0d",
+        cycle, ref_model.b_count, ref_model.r_burst_count, ref_model.lines_committed,
+        ref_model.lines_aborted, ref_model.lines_read, home.retries, home.blocked_waits,
+        observer.flags_checked);
     foreach (irq_pending[position]) begin
-      mkc_tb_error($sformatf("irq never rose after the failing completion in cycle %0d", irq_pending[position]));
+      mkc_tb_error($sformatf(
+                   "irq never rose after the failing completion in cycle %0d", irq_pending[position]
+                   ));
     end
     if (irq_latency_count > 0) begin
       $display("NOTE: irq measured after %0d failing completions", irq_latency_count);
@@ -626,8 +666,11 @@ module tb_iocu
     longint addresses[3] = '{48'h40, 48'h1C0, 48'h1234_5678_9ABC};
     int     folds[3]     = '{1, 7, 6};
     foreach (addresses[index]) begin
-      if (mkc_tb_slice(addresses[index] >> OFFSET_W, 8) != folds[index] ||
-          mkc_tb_slice(addresses[index] >> OFFSET_W, 4) != (folds[index] & 3)) begin
+      if (mkc_tb_slice(
+              addresses[index] >> OFFSET_W, 8
+          ) != folds[index] || mkc_tb_slice(
+              addresses[index] >> OFFSET_W, 4
+          ) != (folds[index] & 3)) begin
         mkc_tb_error($sformatf("slice hash of 0x%0h is not %0d", addresses[index], folds[index]));
       end
     end
@@ -648,7 +691,7 @@ module tb_iocu
     home      = new(cfg, memory, ref_model);
     configure_test();
     cfg.read_plusargs();
-    traffic   = new(cfg, observer);
+    traffic = new(cfg, observer);
     check_slice_examples();
     $display("NOTE: test %s seed %0d data %0d trackers %0d+%0d streams %0d slices %0d", cfg.test,
              cfg.seed, DATA_WIDTH, NUM_WR_TRACKERS, NUM_RD_TRACKERS, NUM_STREAMS, NUM_SLICES);

@@ -121,9 +121,9 @@ task automatic start_up();
 endtask
 
 function automatic void start_random(int bursts);
-  traffic.pattern      = TRAFFIC_RANDOM;
+  traffic.pattern = TRAFFIC_RANDOM;
   traffic.write_target += bursts - bursts * cfg.read_percent / 100;
-  traffic.read_target  += bursts * cfg.read_percent / 100;
+  traffic.read_target += bursts * cfg.read_percent / 100;
 endfunction
 
 // RANDOM TRAFFIC
@@ -177,18 +177,23 @@ function automatic void report_write_rate(string name, real target);
   real rate     = steady_rate(ref_model.commit_cycles);
   real fabric   = average(ref_model.write_fabric_time_sum, ref_model.write_lifetime_count);
   real overhead = average(ref_model.write_overhead_sum, ref_model.write_lifetime_count);
-  $display("RESULT %s lines_per_cycle=%0.3f tracker_lifetime=%0.1f fabric_cycles=%0.1f overhead_cycles=%0.1f",
-           name, rate, fabric + overhead, fabric, overhead);
-  if (rate < target) mkc_tb_error($sformatf("%s reached %0.3f write lines per cycle, target %0.2f", name, rate, target));
+  $display(
+      "RESULT %s lines_per_cycle=%0.3f tracker_lifetime=%0.1f fabric_cycles=%0.1f overhead_cycles=%0.1f",
+      name, rate, fabric + overhead, fabric, overhead);
+  if (rate < target)
+    mkc_tb_error($sformatf(
+                 "%s reached %0.3f write lines per cycle, target %0.2f", name, rate, target));
 endfunction
 
 function automatic void report_read_rate(string name, real target);
   real rate     = steady_rate(ref_model.read_line_cycles);
   real fabric   = average(ref_model.read_fabric_time_sum, ref_model.read_lifetime_count);
   real overhead = average(ref_model.read_overhead_sum, ref_model.read_lifetime_count);
-  $display("RESULT %s lines_per_cycle=%0.3f slot_lifetime=%0.1f ar_to_request=%0.1f",
-           name, rate, fabric, overhead);
-  if (rate < target) mkc_tb_error($sformatf("%s reached %0.3f read lines per cycle, target %0.2f", name, rate, target));
+  $display("RESULT %s lines_per_cycle=%0.3f slot_lifetime=%0.1f ar_to_request=%0.1f", name, rate,
+           fabric, overhead);
+  if (rate < target)
+    mkc_tb_error($sformatf("%s reached %0.3f read lines per cycle, target %0.2f", name, rate, target
+                 ));
 endfunction
 
 task automatic test_wr_throughput();
@@ -252,13 +257,21 @@ task automatic test_reset_mid();
       foreach (memory.lines[line]) if (memory.lines[line].blocked) blocked++;
       reserved = home.refused.size();
     end while ((blocked < 3 || reserved == 0 || waited < 200) && waited < 5000);
-    if (blocked < 3) mkc_tb_error($sformatf("round %0d: only %0d lines blocked before reset", round, blocked));
-    if (reserved == 0) mkc_tb_error($sformatf("round %0d: no refused request waits for its resend at reset", round));
-    mkc_tb_note($sformatf("reset with %0d lines blocked, %0d resends owed, %0d credit grants unused and %0d home transactions",
-                          blocked, reserved, home.reserved_grants.sum(), home.txns.size()));
+    if (blocked < 3)
+      mkc_tb_error($sformatf("round %0d: only %0d lines blocked before reset", round, blocked));
+    if (reserved == 0)
+      mkc_tb_error($sformatf("round %0d: no refused request waits for its resend at reset", round));
+    mkc_tb_note($sformatf(
+                "reset with %0d lines blocked, %0d resends owed, %0d credit grants unused and %0d home transactions",
+                blocked,
+                reserved,
+                home.reserved_grants.sum(),
+                home.txns.size()
+                ));
     assert_reset(mkc_tb_range(2, 20));
     foreach (memory.lines[line]) begin
-      if (memory.lines[line].blocked) mkc_tb_error($sformatf("line 0x%0h still blocked after reset", line));
+      if (memory.lines[line].blocked)
+        mkc_tb_error($sformatf("line 0x%0h still blocked after reset", line));
     end
     wait_cycles(mkc_tb_range(0, 3));
   end
@@ -301,19 +314,26 @@ task automatic test_first_cycle();
         @(posedge clk);
         @(posedge clk);
         if (!apb_pready) mkc_tb_error("PREADY low in cycle 1 after reset");
-        if (!axi_awready || !axi_arready) mkc_tb_error("AWREADY or ARREADY low in cycle 1 after reset");
+        if (!axi_awready || !axi_arready)
+          mkc_tb_error("AWREADY or ARREADY low in cycle 1 after reset");
       end
     join
     if (rdata !== MKC_ID_VALUE || slverr) begin
       mkc_tb_error($sformatf("ID read from cycle 1 returned 0x%08h PSLVERR %0d", rdata, slverr));
     end
     if (write_burst != null && write_burst.addr_cycle != reset_release_cycle) begin
-      mkc_tb_error($sformatf("AW presented in cycle 1 (cycle %0d) accepted in cycle %0d",
-                             reset_release_cycle, write_burst.addr_cycle));
+      mkc_tb_error($sformatf(
+                   "AW presented in cycle 1 (cycle %0d) accepted in cycle %0d",
+                   reset_release_cycle,
+                   write_burst.addr_cycle
+                   ));
     end
     if (read_burst != null && read_burst.addr_cycle != reset_release_cycle) begin
-      mkc_tb_error($sformatf("AR presented in cycle 1 (cycle %0d) accepted in cycle %0d",
-                             reset_release_cycle, read_burst.addr_cycle));
+      mkc_tb_error($sformatf(
+                   "AR presented in cycle 1 (cycle %0d) accepted in cycle %0d",
+                   reset_release_cycle,
+                   read_burst.addr_cycle
+                   ));
     end
     wait_quiet();
   end
@@ -368,7 +388,8 @@ task automatic test_regs_basic();
   expect_read(32'h002, 32'h0, 1, "unaligned 0x002");
   expect_read(int'(REG_INT_MASK) + 1, 32'h0, 1, "unaligned INT_MASK");
   if (NUM_STREAMS < MAX_STREAMS) begin
-    expect_read(int'(REG_STREAM_BASE) + NUM_STREAMS * STREAM_STRIDE, 32'h0, 1, "S_CTRL past the streams");
+    expect_read(int'(REG_STREAM_BASE) + NUM_STREAMS * STREAM_STRIDE, 32'h0, 1,
+                "S_CTRL past the streams");
   end
   apb_write(int'(REG_ID), 32'h1234_5678, 4'hF, slverr, access_cycle);
   if (!slverr) mkc_tb_error("write to ID did not get PSLVERR");
@@ -392,15 +413,16 @@ task automatic test_regs_basic();
     int block = int'(REG_STREAM_BASE) + stream * STREAM_STRIDE;
     timeouts[stream] = $urandom_range(16'hFFFF);
     if (timeouts[stream] < 8) timeouts[stream] += 8;
-    apb_write(block + int'(SREG_TIMEOUT), {16'($urandom_range(16'hFFFF)), 16'(timeouts[stream])}, 4'hF, slverr,
-              access_cycle);
+    apb_write(block + int'(SREG_TIMEOUT), {16'($urandom_range(16'hFFFF)), 16'(timeouts[stream])},
+              4'hF, slverr, access_cycle);
     if (slverr) mkc_tb_error($sformatf("write to S_TIMEOUT[%0d] got PSLVERR", stream));
     ref_model.note_timeout(stream, timeouts[stream], access_cycle);
     write_late_mode(stream, stream % 2);
   end
   for (int stream = 0; stream < NUM_STREAMS; stream++) begin
     int block = int'(REG_STREAM_BASE) + stream * STREAM_STRIDE;
-    expect_read(block + int'(SREG_TIMEOUT), 32'(timeouts[stream]), 0, $sformatf("S_TIMEOUT[%0d]", stream));
+    expect_read(block + int'(SREG_TIMEOUT), 32'(timeouts[stream]), 0, $sformatf(
+                "S_TIMEOUT[%0d]", stream));
     expect_read(block + int'(SREG_CTRL), 32'(stream % 2), 0, $sformatf("S_CTRL[%0d]", stream));
   end
   begin
@@ -429,7 +451,8 @@ task automatic test_regs_basic();
   wait_cycles(8);
   for (int stream = 0; stream < NUM_STREAMS; stream++) begin
     int block = int'(REG_STREAM_BASE) + stream * STREAM_STRIDE;
-    expect_read(block + int'(SREG_STATUS), 32'h10, 0, $sformatf("S_STATUS[%0d] after traffic", stream));
+    expect_read(block + int'(SREG_STATUS), 32'h10, 0, $sformatf(
+                "S_STATUS[%0d] after traffic", stream));
   end
   expect_read(int'(REG_INT_STATUS), 32'h0, 0, "INT_STATUS after traffic");
   if (irq) mkc_tb_error("irq high after error-free traffic");
@@ -461,8 +484,11 @@ task automatic test_alloc_retire_race();
       while (first.ops[0].ack_cycle < 0) wait_cycles(1);
       to_ack        = first.ops[0].ack_cycle - start;
       to_completion = first.ops[0].cmp_cycle - start;
-      mkc_tb_note($sformatf("write acknowledged %0d cycles and completed %0d cycles after its AW",
-                            to_ack, to_completion));
+      mkc_tb_note($sformatf(
+                  "write acknowledged %0d cycles and completed %0d cycles after its AW",
+                  to_ack,
+                  to_completion
+                  ));
       continue;
     end
     second = traffic.make_full_write(0, same_line ? line : line + 1, 1, same_id ? 1 : 2, 0);
@@ -491,8 +517,8 @@ task automatic test_alloc_retire_race();
   cfg.read_percent        = 0;
   while (traffic.writes_made < traffic.write_target || traffic.aw_queue.size() > 0) begin
     wait_cycles(mkc_tb_range(10, 40));
-    traffic.ar_queue.push_back(traffic.make_full_read(0, traffic.data_line(0) + traffic.write_cursor - 1,
-                                                      1, 7, 0));
+    traffic.ar_queue.push_back(traffic.make_full_read(
+                               0, traffic.data_line(0) + traffic.write_cursor - 1, 1, 7, 0));
   end
   wait_quiet();
 endtask

@@ -30,11 +30,11 @@ function automatic void configure_error_test();
 endfunction
 
 // REGISTER HELPERS
-longint      fresh_line_next;
-int          log_popped;
-bit          service_stop;
-bit          service_running;
-longint      contained_since[MAX_STREAMS];
+longint fresh_line_next;
+int log_popped;
+bit service_stop;
+bit service_running;
+longint contained_since[MAX_STREAMS];
 
 function automatic int stream_block(int stream);
   return int'(REG_STREAM_BASE) + stream * STREAM_STRIDE;
@@ -89,21 +89,32 @@ task automatic read_stream_status(int stream, output int state, output bit idle,
   count   = int'(value[31:16]);
   allowed = ref_model.stream_states_at(stream, access_cycle);
   if (slverr || state > 2 || !allowed[state] || value[15:5] != 0 || value[3:2] != 0) begin
-    mkc_tb_error($sformatf("S_STATUS[%0d] reads 0x%08h in cycle %0d, allowed states %b", stream, value,
-                           access_cycle, allowed));
+    mkc_tb_error($sformatf(
+                 "S_STATUS[%0d] reads 0x%08h in cycle %0d, allowed states %b",
+                 stream,
+                 value,
+                 access_cycle,
+                 allowed
+                 ));
   end
 
   // The idle bit may lag by 4 cycles, so only bursts accepted 5 or more cycles ago count.
   if (idle) begin
     mkc_tb_burst waiting = ref_model.open_burst(stream, access_cycle - 5);
     if (waiting != null) begin
-      mkc_tb_error($sformatf("S_STATUS[%0d] reads idle in cycle %0d while %s (AW or AR cycle %0d) has no response",
-                             stream, access_cycle, waiting.describe(), waiting.addr_cycle));
+      mkc_tb_error($sformatf(
+                   "S_STATUS[%0d] reads idle in cycle %0d while %s (AW or AR cycle %0d) has no response",
+                   stream,
+                   access_cycle,
+                   waiting.describe(),
+                   waiting.addr_cycle
+                   ));
     end
   end
 endtask
 
-task automatic wait_stream_state(int stream, int wanted, bit want_idle, int limit, output bit reached);
+task automatic wait_stream_state(int stream, int wanted, bit want_idle, int limit,
+                                 output bit reached);
   int state;
   bit idle;
   int count;
@@ -139,8 +150,9 @@ task automatic drain_log();
     record.tag       = int'(head[0][31:24]);
     record.line_addr = {head[2][9:0], head[1]};
     if (head[0][7:4] != 0 || head[0][15:13] != 0 || head[0][23:17] != 0 || head[2][31:10] != 0) begin
-      mkc_tb_error($sformatf("log record with reserved bits set: 0x%08h 0x%08h 0x%08h", head[0], head[1],
-                             head[2]));
+      mkc_tb_error(
+          $sformatf(
+          "log record with reserved bits set: 0x%08h 0x%08h 0x%08h", head[0], head[1], head[2]));
     end
     ref_model.check_record(record);
     write_register(int'(REG_LOG_POP), 32'h1, "LOG_POP");
@@ -151,7 +163,8 @@ endtask
 task automatic clear_interrupts();
   logic [31:0] status;
   read_register(int'(REG_INT_STATUS), status);
-  if (status[31:16] != 0 || status[14:13] != 0) mkc_tb_error($sformatf("INT_STATUS reads 0x%08h", status));
+  if (status[31:16] != 0 || status[14:13] != 0)
+    mkc_tb_error($sformatf("INT_STATUS reads 0x%08h", status));
   if (status != 0) write_register(int'(REG_INT_CLEAR), status, "INT_CLEAR");
 endtask
 
@@ -175,23 +188,33 @@ task automatic check_counters();
   read_register(int'(REG_LOG_OVERFLOW), overflow);
   read_register(int'(REG_LOG_STATUS), log_status);
   if (total != log_popped + log_status[15:8] + overflow) begin
-    mkc_tb_error($sformatf("counters sum to %0d, but %0d records were popped, %0d wait and %0d were lost",
-                           total, log_popped, log_status[15:8], overflow));
+    mkc_tb_error($sformatf(
+                 "counters sum to %0d, but %0d records were popped, %0d wait and %0d were lost",
+                 total,
+                 log_popped,
+                 log_status[15:8],
+                 overflow
+                 ));
   end
   mkc_tb_note($sformatf("counters, seen(expected):%s", text));
   if (ref_model.records_missing() > overflow) begin
-    mkc_tb_error($sformatf("%0d expected records never reached the log, LOG_OVERFLOW is %0d",
-                           ref_model.records_missing(), overflow));
+    mkc_tb_error($sformatf(
+                 "%0d expected records never reached the log, LOG_OVERFLOW is %0d",
+                 ref_model.records_missing(),
+                 overflow
+                 ));
   end
   for (int stream = 0; stream < NUM_STREAMS; stream++) begin
     int low  = ref_model.stream_errors_exact[stream];
     int high = low + ref_model.stream_errors_possible[stream];
     read_register(stream_block(stream) + int'(SREG_ERR_COUNT), value);
     if (value < low || value > high) begin
-      mkc_tb_error($sformatf("S_ERR_COUNT[%0d] is %0d, expected %0d to %0d", stream, value, low, high));
+      mkc_tb_error($sformatf(
+                   "S_ERR_COUNT[%0d] is %0d, expected %0d to %0d", stream, value, low, high));
     end
   end
-  mkc_tb_note($sformatf("log: %0d records popped, %0d lost, counters sum %0d", log_popped, overflow, total));
+  mkc_tb_note($sformatf(
+              "log: %0d records popped, %0d lost, counters sum %0d", log_popped, overflow, total));
 endtask
 
 // ERROR SERVICE
@@ -286,30 +309,53 @@ task automatic test_retry_older();
     older = traffic.make_full_write(stream, line, 1, 5, 0);
     traffic.aw_queue.push_back(older);
     for (int index = 0; index < count; index++) begin
-      mkc_tb_burst successor = traffic.make_full_write(stream, fresh_line(), 1 + index % 2,
-                                                       (index == 0) ? 5 : 6 + index, round == 5 && index == 1);
+      mkc_tb_burst successor = traffic.make_full_write(
+          stream,
+          fresh_line(),
+          1 + index % 2,
+          (index == 0) ? 5 : 6 + index,
+          round == 5 && index == 1
+      );
       successors.push_back(successor);
       traffic.aw_queue.push_back(successor);
     end
     wait_quiet();
-    if (home.retries == retries_before) mkc_tb_error($sformatf("round %0d: the oldest write was not refused", round));
-    if (!older.ops[0].committed) mkc_tb_error($sformatf("round %0d: the retried write did not commit", round));
+    if (home.retries == retries_before)
+      mkc_tb_error($sformatf("round %0d: the oldest write was not refused", round));
+    if (!older.ops[0].committed)
+      mkc_tb_error($sformatf("round %0d: the retried write did not commit", round));
     foreach (successors[index]) begin
       foreach (successors[index].ops[position]) begin
         mkc_tb_line_op op = successors[index].ops[position];
         if (op.cmp_cycle < 0 || op.cmp_cycle >= older.ops[0].cmp_cycle) begin
-          mkc_tb_error($sformatf("round %0d: %s had no completion before the retried write (cycle %0d against %0d)",
-                                 round, op.describe(), op.cmp_cycle, older.ops[0].cmp_cycle));
+          mkc_tb_error($sformatf(
+                       "round %0d: %s had no completion before the retried write (cycle %0d against %0d)",
+                       round,
+                       op.describe(),
+                       op.cmp_cycle,
+                       older.ops[0].cmp_cycle
+                       ));
         end
-        if (!op.committed) mkc_tb_error($sformatf("round %0d: %s did not commit", round, op.describe()));
+        if (!op.committed)
+          mkc_tb_error($sformatf("round %0d: %s did not commit", round, op.describe()));
         if (!op.relaxed && op.ack_cycle <= older.ops[0].ack_cycle) begin
-          mkc_tb_error($sformatf("round %0d: %s committed in cycle %0d, before the retried write in cycle %0d",
-                                 round, op.describe(), op.ack_cycle, older.ops[0].ack_cycle));
+          mkc_tb_error($sformatf(
+                       "round %0d: %s committed in cycle %0d, before the retried write in cycle %0d",
+                       round,
+                       op.describe(),
+                       op.ack_cycle,
+                       older.ops[0].ack_cycle
+                       ));
         end
       end
     end
-    mkc_tb_note($sformatf("round %0d: retried write completed in cycle %0d, %0d successors waited, commit in cycle %0d",
-                          round, older.ops[0].cmp_cycle, count, older.ops[0].ack_cycle));
+    mkc_tb_note($sformatf(
+                "round %0d: retried write completed in cycle %0d, %0d successors waited, commit in cycle %0d",
+                round,
+                older.ops[0].cmp_cycle,
+                count,
+                older.ops[0].ack_cycle
+                ));
   end
 endtask
 
@@ -363,8 +409,12 @@ task automatic test_fail_after_completed();
       mkc_tb_line_op op = successors[index].ops[0];
       if (second && index == 3) continue;
       if (op.cmp_cycle < 0 || op.cmp_cycle >= failure_cycle) begin
-        mkc_tb_error($sformatf("round %0d: %s had no completion before the failure in cycle %0d", round,
-                               op.describe(), failure_cycle));
+        mkc_tb_error($sformatf(
+                     "round %0d: %s had no completion before the failure in cycle %0d",
+                     round,
+                     op.describe(),
+                     failure_cycle
+                     ));
       end
     end
 
@@ -375,31 +425,49 @@ task automatic test_fail_after_completed();
     traffic.aw_queue.push_back(refused_write);
     traffic.ar_queue.push_back(refused_read);
     read_stream_status(stream, state, idle, count);
-    if (state != STREAM_CONTAINED) mkc_tb_error($sformatf("round %0d: S_STATUS[%0d] state %0d after F + 4", round, stream, state));
+    if (state != STREAM_CONTAINED)
+      mkc_tb_error($sformatf("round %0d: S_STATUS[%0d] state %0d after F + 4", round, stream, state
+                   ));
     wait_quiet();
     if (!refused_write.no_fabric || !refused_read.no_fabric) begin
-      mkc_tb_error($sformatf("round %0d: requests after F + 4 were not accepted after F + 4", round));
+      mkc_tb_error($sformatf("round %0d: requests after F + 4 were not accepted after F + 4", round
+                   ));
     end
     foreach (successors[index]) begin
       if (successors[index].ops[0].committed) begin
-        mkc_tb_note($sformatf("round %0d: %s committed in cycle %0d, failure in cycle %0d", round,
-                              successors[index].ops[0].describe(), successors[index].ops[0].ack_cycle,
-                              failure_cycle));
+        mkc_tb_note($sformatf(
+                    "round %0d: %s committed in cycle %0d, failure in cycle %0d",
+                    round,
+                    successors[index].ops[0].describe(),
+                    successors[index].ops[0].ack_cycle,
+                    failure_cycle
+                    ));
       end
     end
 
     // registers, log, counters and interrupt
     wait_stream_state(stream, STREAM_CONTAINED, 1, 200, reached);
-    if (!reached) mkc_tb_error($sformatf("round %0d: stream %0d never became idle while contained", round, stream));
+    if (!reached)
+      mkc_tb_error($sformatf(
+                   "round %0d: stream %0d never became idle while contained", round, stream));
     read_stream_status(stream, state, idle, count);
     if (count != errors_before + expected_records) begin
-      mkc_tb_error($sformatf("round %0d: S_STATUS error count %0d, expected %0d", round, count,
-                             errors_before + expected_records));
+      mkc_tb_error($sformatf(
+                   "round %0d: S_STATUS error count %0d, expected %0d",
+                   round,
+                   count,
+                   errors_before + expected_records
+                   ));
     end
     read_register(stream_block(stream) + int'(SREG_ERR_COUNT), value);
     if (value != errors_before + expected_records) begin
-      mkc_tb_error($sformatf("round %0d: S_ERR_COUNT[%0d] %0d, expected %0d", round, stream, value,
-                             errors_before + expected_records));
+      mkc_tb_error($sformatf(
+                   "round %0d: S_ERR_COUNT[%0d] %0d, expected %0d",
+                   round,
+                   stream,
+                   value,
+                   errors_before + expected_records
+                   ));
     end
     for (int index = 0; index < NUM_ERR_TYPES; index++) begin
       int added = 0;
@@ -407,15 +475,22 @@ task automatic test_fail_after_completed();
       if (second && index == int'(ERR_WR_CMP_NONDATA)) added++;
       read_register(int'(REG_COUNTER_BASE) + 4 * index, value);
       if (value != counter_before[index] + added) begin
-        mkc_tb_error($sformatf("round %0d: COUNTER[%0d] %0d, expected %0d", round, index, value,
-                               counter_before[index] + added));
+        mkc_tb_error($sformatf(
+                     "round %0d: COUNTER[%0d] %0d, expected %0d",
+                     round,
+                     index,
+                     value,
+                     counter_before[index] + added
+                     ));
       end
     end
     check_interrupt_registers(round, kind, second);
     read_register(int'(REG_LOG_STATUS), value);
     if (value != {16'h0, 8'(expected_records), 8'h1}) begin
-      mkc_tb_error($sformatf("round %0d: LOG_STATUS 0x%08h with %0d records expected", round, value,
-                             expected_records));
+      mkc_tb_error(
+          $sformatf(
+          "round %0d: LOG_STATUS 0x%08h with %0d records expected", round, value, expected_records
+          ));
     end
     check_head(round, kind, stream, failing.ops[0]);
     write_register(int'(REG_LOG_POP), $urandom(), "LOG_POP");
@@ -436,12 +511,15 @@ task automatic test_fail_after_completed();
     stream_command(stream, 1);
     wait_cycles(4);
     read_stream_status(stream, state, idle, count);
-    if (state != STREAM_CONTAINED) mkc_tb_error($sformatf("round %0d: drain moved a contained stream to %0d", round, state));
+    if (state != STREAM_CONTAINED)
+      mkc_tb_error($sformatf("round %0d: drain moved a contained stream to %0d", round, state));
     stream_command(stream, 3);
     wait_cycles(4);
     read_stream_status(stream, state, idle, count);
     if (state != STREAM_NORMAL || !idle) begin
-      mkc_tb_error($sformatf("round %0d: stream %0d state %0d idle %0d after re-enable", round, stream, state, idle));
+      mkc_tb_error(
+          $sformatf(
+          "round %0d: stream %0d state %0d idle %0d after re-enable", round, stream, state, idle));
     end
 
     // the stream works again
@@ -460,8 +538,10 @@ task automatic check_head(int round, int kind, int stream, mkc_tb_line_op op);
   expected.line_addr = op.line_addr;
   expect_read(int'(REG_LOG_HEAD0), {8'(op.tag), 7'h0, 1'b1, 3'h0, 5'(stream), 4'h0, 4'(kind)}, 0,
               $sformatf("LOG_HEAD0 in round %0d", round));
-  expect_read(int'(REG_LOG_HEAD1), op.line_addr[31:0], 0, $sformatf("LOG_HEAD1 in round %0d", round));
-  expect_read(int'(REG_LOG_HEAD2), {22'h0, op.line_addr[41:32]}, 0, $sformatf("LOG_HEAD2 in round %0d", round));
+  expect_read(int'(REG_LOG_HEAD1), op.line_addr[31:0], 0, $sformatf("LOG_HEAD1 in round %0d", round
+              ));
+  expect_read(int'(REG_LOG_HEAD2), {22'h0, op.line_addr[41:32]}, 0, $sformatf(
+              "LOG_HEAD2 in round %0d", round));
   ref_model.check_record(expected);
 endtask
 
@@ -470,14 +550,20 @@ endtask
 task automatic check_interrupt_registers(int round, int kind, bit second);
   logic [15:0] status = 16'(1) << kind;
   if (second) status[ERR_WR_CMP_NONDATA] = 1'b1;
-  expect_read(int'(REG_INT_STATUS), {16'h0, status}, 0, $sformatf("INT_STATUS in round %0d", round));
-  if (!irq) mkc_tb_error($sformatf("round %0d: irq low with INT_STATUS 0x%04h unmasked", round, status));
-  irq_write(int'(REG_INT_MASK), {16'h0, INT_MASK_RESET | status}, 0, $sformatf("INT_MASK covering the status in round %0d", round));
-  expect_read(int'(REG_INT_STATUS), {16'h0, status}, 0, $sformatf("INT_STATUS masked in round %0d", round));
-  irq_write(int'(REG_INT_MASK), {16'h0, INT_MASK_RESET}, 1, $sformatf("INT_MASK back to reset in round %0d", round));
-  irq_write(int'(REG_INT_CLEAR), {16'h0, status & ~(16'(1) << kind)}, 1,
-            $sformatf("INT_CLEAR of the other bits in round %0d", round));
-  irq_write(int'(REG_INT_CLEAR), 32'hFFFF_FFFF, 0, $sformatf("INT_CLEAR of every bit in round %0d", round));
+  expect_read(int'(REG_INT_STATUS), {16'h0, status}, 0, $sformatf("INT_STATUS in round %0d", round
+              ));
+  if (!irq)
+    mkc_tb_error($sformatf("round %0d: irq low with INT_STATUS 0x%04h unmasked", round, status));
+  irq_write(int'(REG_INT_MASK), {16'h0, INT_MASK_RESET | status}, 0, $sformatf(
+            "INT_MASK covering the status in round %0d", round));
+  expect_read(int'(REG_INT_STATUS), {16'h0, status}, 0, $sformatf(
+              "INT_STATUS masked in round %0d", round));
+  irq_write(int'(REG_INT_MASK), {16'h0, INT_MASK_RESET}, 1, $sformatf(
+            "INT_MASK back to reset in round %0d", round));
+  irq_write(int'(REG_INT_CLEAR), {16'h0, status & ~(16'(1) << kind)}, 1, $sformatf(
+            "INT_CLEAR of the other bits in round %0d", round));
+  irq_write(int'(REG_INT_CLEAR), 32'hFFFF_FFFF, 0, $sformatf(
+            "INT_CLEAR of every bit in round %0d", round));
   expect_read(int'(REG_INT_STATUS), 32'h0, 0, $sformatf("INT_STATUS cleared in round %0d", round));
 endtask
 
@@ -494,9 +580,16 @@ task automatic irq_write(int address, logic [31:0] value, bit level, string name
     if (irq != level) settled = -1;
   end
   if (settled < 0 || settled > access_cycle + 2) begin
-    mkc_tb_error($sformatf("irq after the %s written in cycle %0d: %s", name, access_cycle,
-                           (settled < 0) ? $sformatf("not %0d within 12 cycles", level) :
-                           $sformatf("%0d from cycle %0d, expected from cycle %0d", level, settled, access_cycle + 2)));
+    mkc_tb_error($sformatf(
+                 "irq after the %s written in cycle %0d: %s",
+                 name,
+                 access_cycle,
+                 (settled < 0) ? $sformatf(
+                     "not %0d within 12 cycles", level
+                 ) : $sformatf(
+                     "%0d from cycle %0d, expected from cycle %0d", level, settled, access_cycle + 2
+                 )
+                 ));
   end
 endtask
 
@@ -528,17 +621,29 @@ task automatic race_search(bit is_write, int stream, int phase);
   longint first_offset = -1;
   int     boundary;
   race_trial(is_write, stream, phase, low, timed_out, tag, offset);
-  if (timed_out) mkc_tb_error($sformatf("%s answered %0d cycles after its request timed out with T = 1", name, low));
+  if (timed_out)
+    mkc_tb_error($sformatf(
+                 "%s answered %0d cycles after its request timed out with T = 1", name, low));
   first_tag    = tag;
   first_offset = offset;
   race_trial(is_write, stream, phase, high, timed_out, tag, offset);
-  if (!timed_out) mkc_tb_error($sformatf("%s answered %0d cycles after its request did not time out with T = 1", name, high));
+  if (!timed_out)
+    mkc_tb_error($sformatf(
+                 "%s answered %0d cycles after its request did not time out with T = 1", name, high
+                 ));
   while (high - low > 1) begin
     int middle = (low + high) / 2;
     race_trial(is_write, stream, phase, middle, timed_out, tag, offset);
     if (tag != first_tag || offset != first_offset) begin
-      mkc_tb_note($sformatf("%s trial at %0d took tag %0d at tick offset %0d, the first took tag %0d at %0d",
-                            name, middle, tag, offset, first_tag, first_offset));
+      mkc_tb_note($sformatf(
+                  "%s trial at %0d took tag %0d at tick offset %0d, the first took tag %0d at %0d",
+                  name,
+                  middle,
+                  tag,
+                  offset,
+                  first_tag,
+                  first_offset
+                  ));
     end
     if (timed_out) high = middle;
     else low = middle;
@@ -550,13 +655,21 @@ task automatic race_search(bit is_write, int stream, int phase);
     for (int delay = boundary - 2; delay <= boundary + 3; delay++) begin
       race_trial(is_write, stream, phase, delay, timed_out, tag, offset);
       if (timed_out != (delay > boundary)) begin
-        mkc_tb_note($sformatf("%s answered after %0d cycles %s, the boundary found was %0d (tag %0d, tick offset %0d)",
-                              name, delay, timed_out ? "timed out" : "was not timed out", boundary, tag, offset));
+        mkc_tb_note($sformatf(
+                    "%s answered after %0d cycles %s, the boundary found was %0d (tag %0d, tick offset %0d)",
+                    name,
+                    delay,
+                    timed_out ? "timed out" : "was not timed out",
+                    boundary,
+                    tag,
+                    offset
+                    ));
       end
     end
   end
-  $display("RESULT timeout_race_%s response_wins_at=%0d timeout_wins_at=%0d tag=%0d request_tick_offset=%0d",
-           name, boundary, boundary + 1, first_tag, first_offset);
+  $display(
+      "RESULT timeout_race_%s response_wins_at=%0d timeout_wins_at=%0d tag=%0d request_tick_offset=%0d",
+      name, boundary, boundary + 1, first_tag, first_offset);
 endtask
 
 // One write or read on a line of its own, answered delay cycles after its request. The outcome
@@ -586,27 +699,42 @@ task automatic race_trial(bit is_write, int stream, int phase, int delay, output
   tag    = op.tag;
   offset = (op.req_cycle - reset_release_cycle) % 256;
   if (is_write) begin
-    if (op.committed == op.aborted) mkc_tb_error($sformatf("write answered after %0d cycles: committed %0d aborted %0d",
-                                                         delay, op.committed, op.aborted));
+    if (op.committed == op.aborted)
+      mkc_tb_error($sformatf(
+                   "write answered after %0d cycles: committed %0d aborted %0d",
+                   delay,
+                   op.committed,
+                   op.aborted
+                   ));
     timed_out = op.aborted;
     if (op.cmp_cycle - op.req_cycle != delay) begin
-      mkc_tb_note($sformatf("write completion came %0d cycles after its request, %0d wanted", op.cmp_cycle - op.req_cycle,
-                            delay));
+      mkc_tb_note($sformatf(
+                  "write completion came %0d cycles after its request, %0d wanted",
+                  op.cmp_cycle - op.req_cycle,
+                  delay
+                  ));
     end
   end else begin
     timed_out = op.rerror;
   end
   read_register(int'(REG_COUNTER_BASE) + 4 * kind, count_end);
   if (count_end - count_start != 32'(timed_out)) begin
-    mkc_tb_error($sformatf("%s answered after %0d cycles %s, but COUNTER[%0d] went from %0d to %0d",
-                           is_write ? "write" : "read", delay, timed_out ? "timed out" : "did not time out",
-                           kind, count_start, count_end));
+    mkc_tb_error($sformatf(
+                 "%s answered after %0d cycles %s, but COUNTER[%0d] went from %0d to %0d",
+                 is_write ? "write" : "read",
+                 delay,
+                 timed_out ? "timed out" : "did not time out",
+                 kind,
+                 count_start,
+                 count_end
+                 ));
   end
   drain_log();
   clear_interrupts();
   if (is_write && timed_out) begin
     wait_stream_state(stream, STREAM_CONTAINED, 1, 100, reached);
-    if (!reached) mkc_tb_error($sformatf("stream %0d not contained and idle after a write timeout", stream));
+    if (!reached)
+      mkc_tb_error($sformatf("stream %0d not contained and idle after a write timeout", stream));
     stream_command(stream, 2);
     wait_cycles(4);
   end
@@ -655,7 +783,9 @@ task automatic test_reenable_reads();
 
     foreach (in_flight[index]) begin
       if (in_flight[index].ops[0].rlast_cycle >= 0) begin
-        mkc_tb_error($sformatf("round %0d: %s finished before the re-enable", round, in_flight[index].describe()));
+        mkc_tb_error(
+            $sformatf(
+            "round %0d: %s finished before the re-enable", round, in_flight[index].describe()));
       end
     end
     stream_command(stream, 2);
@@ -667,13 +797,20 @@ task automatic test_reenable_reads();
     wait_quiet();
 
     foreach (in_flight[index]) begin
-      if (in_flight[index].ops[0].rerror) mkc_tb_error($sformatf("round %0d: %s in flight answered SLVERR", round,
-                                                                 in_flight[index].describe()));
+      if (in_flight[index].ops[0].rerror)
+        mkc_tb_error($sformatf(
+                     "round %0d: %s in flight answered SLVERR", round, in_flight[index].describe()
+                     ));
     end
-    if (!fenced.ops[0].rerror) mkc_tb_error($sformatf("round %0d: strict read fenced on the failed write answered OKAY", round));
-    if (!during.no_fabric || !during.ops[0].rerror) mkc_tb_error($sformatf("round %0d: read accepted while contained answered OKAY", round));
-    if (!after_write.ops[0].committed) mkc_tb_error($sformatf("round %0d: write after the re-enable did not commit", round));
-    if (after_read.ops[0].rerror) mkc_tb_error($sformatf("round %0d: read after the re-enable answered SLVERR", round));
+    if (!fenced.ops[0].rerror)
+      mkc_tb_error($sformatf(
+                   "round %0d: strict read fenced on the failed write answered OKAY", round));
+    if (!during.no_fabric || !during.ops[0].rerror)
+      mkc_tb_error($sformatf("round %0d: read accepted while contained answered OKAY", round));
+    if (!after_write.ops[0].committed)
+      mkc_tb_error($sformatf("round %0d: write after the re-enable did not commit", round));
+    if (after_read.ops[0].rerror)
+      mkc_tb_error($sformatf("round %0d: read after the re-enable answered SLVERR", round));
     drain_log();
     clear_interrupts();
   end
@@ -726,8 +863,13 @@ task automatic test_drain_reenable();
     wait_cycles(4);
     read_stream_status(stream, state, idle, count);
     if (state != STREAM_DRAINING || idle) begin
-      mkc_tb_error($sformatf("round %0d: stream %0d state %0d idle %0d after drain with work in flight", round,
-                             stream, state, idle));
+      mkc_tb_error($sformatf(
+                   "round %0d: stream %0d state %0d idle %0d after drain with work in flight",
+                   round,
+                   stream,
+                   state,
+                   idle
+                   ));
     end
     refused_write = traffic.make_full_write(stream, fresh_line(), 1, 56, 0);
     refused_read  = traffic.make_full_read(stream, fresh_line(), 1, 57, 0);
@@ -736,33 +878,43 @@ task automatic test_drain_reenable();
     wait_quiet();
 
     foreach (writes[index]) begin
-      if (!writes[index].ops[0].committed) mkc_tb_error($sformatf("round %0d: %s in flight did not commit", round,
-                                                                  writes[index].describe()));
+      if (!writes[index].ops[0].committed)
+        mkc_tb_error($sformatf(
+                     "round %0d: %s in flight did not commit", round, writes[index].describe()));
     end
     foreach (reads[index]) begin
-      if (reads[index].ops[0].rerror) mkc_tb_error($sformatf("round %0d: %s in flight answered SLVERR", round,
-                                                             reads[index].describe()));
+      if (reads[index].ops[0].rerror)
+        mkc_tb_error($sformatf(
+                     "round %0d: %s in flight answered SLVERR", round, reads[index].describe()));
     end
     if (!refused_write.no_fabric || !refused_read.no_fabric) begin
-      mkc_tb_error($sformatf("round %0d: requests after the drain were not answered without the fabric", round));
+      mkc_tb_error($sformatf(
+                   "round %0d: requests after the drain were not answered without the fabric", round
+                   ));
     end
 
     wait_stream_state(stream, STREAM_DRAINING, 1, 100, reached);
-    if (!reached) mkc_tb_error($sformatf("round %0d: drained stream %0d never became idle", round, stream));
-    expect_read(int'(REG_INT_STATUS), 32'h0, 0, $sformatf("INT_STATUS after a drain in round %0d", round));
-    expect_read(int'(REG_LOG_STATUS), 32'h0, 0, $sformatf("LOG_STATUS after a drain in round %0d", round));
+    if (!reached)
+      mkc_tb_error($sformatf("round %0d: drained stream %0d never became idle", round, stream));
+    expect_read(int'(REG_INT_STATUS), 32'h0, 0, $sformatf(
+                "INT_STATUS after a drain in round %0d", round));
+    expect_read(int'(REG_LOG_STATUS), 32'h0, 0, $sformatf(
+                "LOG_STATUS after a drain in round %0d", round));
     for (int index = 0; index < NUM_ERR_TYPES; index++) begin
-      expect_read(int'(REG_COUNTER_BASE) + 4 * index, counter_before[index], 0,
-                  $sformatf("COUNTER[%0d] after a drain", index));
+      expect_read(int'(REG_COUNTER_BASE) + 4 * index, counter_before[index], 0, $sformatf(
+                  "COUNTER[%0d] after a drain", index));
     end
-    expect_read(stream_block(stream) + int'(SREG_ERR_COUNT), errors_before, 0, "S_ERR_COUNT after a drain");
+    expect_read(stream_block(stream) + int'(SREG_ERR_COUNT), errors_before, 0,
+                "S_ERR_COUNT after a drain");
     if (irq) mkc_tb_error($sformatf("round %0d: irq high after a drain", round));
 
     stream_command(stream, round == 0 ? 2 : 3);
     wait_cycles(4);
     read_stream_status(stream, state, idle, count);
     if (state != STREAM_NORMAL || !idle) begin
-      mkc_tb_error($sformatf("round %0d: stream %0d state %0d idle %0d after re-enable", round, stream, state, idle));
+      mkc_tb_error(
+          $sformatf(
+          "round %0d: stream %0d state %0d idle %0d after re-enable", round, stream, state, idle));
     end
     begin
       mkc_tb_burst again_write = traffic.make_full_write(stream, fresh_line(), 2, 58, 0);
@@ -812,21 +964,35 @@ task automatic test_relaxed_fence();
     wait_quiet();
 
     if (failing.ops[0].cmp_cycle != failure_cycle || relaxed.ops[0].cmp_cycle != failure_cycle + deltas[round]) begin
-      mkc_tb_error($sformatf("round %0d: completions in cycles %0d and %0d, wanted %0d and %0d", round,
-                             failing.ops[0].cmp_cycle, relaxed.ops[0].cmp_cycle, failure_cycle,
-                             failure_cycle + deltas[round]));
+      mkc_tb_error($sformatf(
+                   "round %0d: completions in cycles %0d and %0d, wanted %0d and %0d",
+                   round,
+                   failing.ops[0].cmp_cycle,
+                   relaxed.ops[0].cmp_cycle,
+                   failure_cycle,
+                   failure_cycle + deltas[round]
+                   ));
     end
     foreach (reader.ops[index]) begin
-      if (!reader.ops[index].rerror) mkc_tb_error($sformatf("round %0d: fenced %s answered OKAY", round,
-                                                            reader.ops[index].describe()));
+      if (!reader.ops[index].rerror)
+        mkc_tb_error($sformatf(
+                     "round %0d: fenced %s answered OKAY", round, reader.ops[index].describe()));
     end
-    mkc_tb_note($sformatf("relaxed write completed in cycle F%s, %s in cycle F%s", signed_offset(deltas[round]),
-                          relaxed.ops[0].committed ? "commit" : "abort",
-                          signed_offset(int'(relaxed.ops[0].ack_cycle - failure_cycle))));
+    mkc_tb_note($sformatf(
+                "relaxed write completed in cycle F%s, %s in cycle F%s",
+                signed_offset(
+                    deltas[round]
+                ),
+                relaxed.ops[0].committed ? "commit" : "abort",
+                signed_offset(
+                    int'(relaxed.ops[0].ack_cycle - failure_cycle)
+                )
+                ));
     drain_log();
     clear_interrupts();
     wait_stream_state(stream, STREAM_CONTAINED, 1, 100, reached);
-    if (!reached) mkc_tb_error($sformatf("round %0d: stream %0d not contained and idle", round, stream));
+    if (!reached)
+      mkc_tb_error($sformatf("round %0d: stream %0d not contained and idle", round, stream));
     stream_command(stream, 2);
     wait_cycles(4);
   end
@@ -865,7 +1031,8 @@ task automatic test_wbuf_ded();
     partial = traffic.make_full_write(stream, line, 1, 60, 0);
     foreach (partial.wstrb[beat]) begin
       partial.wstrb[beat] = '0;
-      for (int lane = 0; lane < cfg.row_bytes; lane++) partial.wstrb[beat][lane] = mask[beat * cfg.row_bytes + lane];
+      for (int lane = 0; lane < cfg.row_bytes; lane++)
+      partial.wstrb[beat][lane] = mask[beat*cfg.row_bytes+lane];
       partial.wuser[beat] = '0;
     end
     partial.ops[0].mask   = '0;
@@ -882,23 +1049,37 @@ task automatic test_wbuf_ded();
 
     if (u_dut.u_ram_inject.mkc_tb_wbuf_injected() != flips_start + 1 ||
         u_dut.u_ram_inject.mkc_tb_wbuf_last_slot() != partial.ops[0].tag) begin
-      mkc_tb_error($sformatf("round %0d: the flips did not land in the slot of the partial write (tag %0d)", round,
-                             partial.ops[0].tag));
+      mkc_tb_error($sformatf(
+                   "round %0d: the flips did not land in the slot of the partial write (tag %0d)",
+                   round,
+                   partial.ops[0].tag
+                   ));
     end
     read_register(int'(REG_COUNTER_BASE) + 4 * int'(ERR_WBUF_DED), count_end);
     if (count_end != count_start + 32'(enabled)) begin
-      mkc_tb_error($sformatf("round %0d: COUNTER[%0d] went from %0d to %0d with the error in %s chunk", round,
-                             ERR_WBUF_DED, count_start, count_end, enabled ? "a strobed" : "an empty"));
+      mkc_tb_error($sformatf(
+                   "round %0d: COUNTER[%0d] went from %0d to %0d with the error in %s chunk",
+                   round,
+                   ERR_WBUF_DED,
+                   count_start,
+                   count_end,
+                   enabled ? "a strobed" : "an empty"
+                   ));
     end
     if (enabled == partial.ops[0].committed) begin
-      mkc_tb_error($sformatf("round %0d: the partial write %s", round, enabled ? "committed over a double-bit error" :
-                             "did not commit with the error in an empty chunk"));
+      mkc_tb_error($sformatf(
+                   "round %0d: the partial write %s",
+                   round,
+                   enabled ? "committed over a double-bit error" :
+                             "did not commit with the error in an empty chunk"
+                   ));
     end
     drain_log();
     clear_interrupts();
     if (enabled) begin
       wait_stream_state(stream, STREAM_CONTAINED, 1, 100, reached);
-      if (!reached) mkc_tb_error($sformatf("round %0d: stream %0d not contained and idle", round, stream));
+      if (!reached)
+        mkc_tb_error($sformatf("round %0d: stream %0d not contained and idle", round, stream));
       stream_command(stream, 2);
       wait_cycles(4);
     end
@@ -937,12 +1118,18 @@ task automatic test_unsplit_at_failure();
     while (failing.ops[0].cmp_cycle < 0) wait_cycles(1);
     failure_cycle = failing.ops[0].cmp_cycle;
     if (held.addr_cycle < 0 || held.addr_cycle >= failure_cycle) begin
-      mkc_tb_error($sformatf("round %0d: the held burst was accepted in cycle %0d, not before the failure in cycle %0d",
-                             round, held.addr_cycle, failure_cycle));
+      mkc_tb_error($sformatf(
+                   "round %0d: the held burst was accepted in cycle %0d, not before the failure in cycle %0d",
+                   round,
+                   held.addr_cycle,
+                   failure_cycle
+                   ));
     end
     while (edge_count < failure_cycle + 8) wait_cycles(1);
     read_stream_status(stream, state, idle, count);
-    if (state != STREAM_CONTAINED) mkc_tb_error($sformatf("round %0d: stream %0d state %0d after the failure", round, stream, state));
+    if (state != STREAM_CONTAINED)
+      mkc_tb_error($sformatf(
+                   "round %0d: stream %0d state %0d after the failure", round, stream, state));
     if (early_reenable) begin
       stream_command(stream, 2);
       wait_cycles(4);
@@ -954,15 +1141,21 @@ task automatic test_unsplit_at_failure();
     wait_quiet();
     foreach (held.ops[index]) begin
       if (held.ops[index].committed) begin
-        mkc_tb_error($sformatf("round %0d: %s, accepted before the failure in cycle %0d, committed in cycle %0d", round,
-                               held.ops[index].describe(), failure_cycle, held.ops[index].ack_cycle));
+        mkc_tb_error($sformatf(
+                     "round %0d: %s, accepted before the failure in cycle %0d, committed in cycle %0d",
+                     round,
+                     held.ops[index].describe(),
+                     failure_cycle,
+                     held.ops[index].ack_cycle
+                     ));
       end
     end
     drain_log();
     clear_interrupts();
     if (!early_reenable) begin
       wait_stream_state(stream, STREAM_CONTAINED, 1, 100, reached);
-      if (!reached) mkc_tb_error($sformatf("round %0d: stream %0d not contained and idle", round, stream));
+      if (!reached)
+        mkc_tb_error($sformatf("round %0d: stream %0d not contained and idle", round, stream));
       stream_command(stream, 2);
       wait_cycles(4);
     end

@@ -11,7 +11,8 @@ task automatic pop_log(int limit, ref int popped, ref int poisoned);
     apb_read(int'(REG_LOG_STATUS), status, slverr);
     if (!status[0]) break;
     apb_read(int'(REG_LOG_HEAD0), head, slverr);
-    if (head[3:0] >= 4'(NUM_ERR_TYPES)) mkc_tb_error($sformatf("log record of type %0d", head[3:0]));
+    if (head[3:0] >= 4'(NUM_ERR_TYPES))
+      mkc_tb_error($sformatf("log record of type %0d", head[3:0]));
     if (head[3:0] == 4'd12) poisoned++;
     pop_one_record();
     popped++;
@@ -58,15 +59,23 @@ task automatic test_log_balance(bit with_events);
   in_log = int'(value[15:8]);
   pop_log(32, popped, poisoned);
   apb_read(int'(REG_LOG_STATUS), value, slverr);
-  if (value != 32'h0) mkc_tb_error($sformatf("LOG_STATUS 0x%08h after popping every record", value));
+  if (value != 32'h0)
+    mkc_tb_error($sformatf("LOG_STATUS 0x%08h after popping every record", value));
 
-  mkc_tb_note($sformatf("log: %0d counted, %0d popped (%0d device poison), %0d lost, %0d left before the drain",
-                        counted, popped, poisoned, lost, in_log));
+  mkc_tb_note($sformatf(
+              "log: %0d counted, %0d popped (%0d device poison), %0d lost, %0d left before the drain",
+              counted,
+              popped,
+              poisoned,
+              lost,
+              in_log
+              ));
   if (popped == 0) mkc_tb_error("no record reached the log");
   if (with_events && poisoned == 0) mkc_tb_error("no device poison record reached the log");
   if (counted != longint'(popped) + lost) begin
-    mkc_tb_error($sformatf("counters sum to %0d, but %0d records were popped and %0d lost",
-                           counted, popped, lost));
+    mkc_tb_error(
+        $sformatf(
+        "counters sum to %0d, but %0d records were popped and %0d lost", counted, popped, lost));
   end
 endtask
 
@@ -75,9 +84,9 @@ endtask
 // must always read idle. A used stream must read busy while it has had an open burst or a
 // fabric tag for the last 6 cycles, which covers the 4-cycle delay of the bit. The second
 // phase makes reads time out, so tags wait for late data after their R beats have gone.
-int     idle_tag_stream[int];
+int idle_tag_stream[int];
 longint idle_tag_cycle[int];
-int     idle_checks_busy;
+int idle_checks_busy;
 
 function automatic void note_tag_streams();
   foreach (ref_model.tag_op[tag]) begin
@@ -91,21 +100,27 @@ function automatic string open_work(int stream, longint latest);
   foreach (ref_model.b_queue[id]) begin
     foreach (ref_model.b_queue[id][position]) begin
       mkc_tb_burst burst = ref_model.b_queue[id][position];
-      if (burst.stream == stream && burst.addr_cycle >= 0 && burst.addr_cycle <= latest) return burst.describe();
+      if (burst.stream == stream && burst.addr_cycle >= 0 && burst.addr_cycle <= latest)
+        return burst.describe();
     end
   end
   foreach (ref_model.r_queue[id]) begin
     foreach (ref_model.r_queue[id][position]) begin
       mkc_tb_burst burst = ref_model.r_queue[id][position];
-      if (burst.stream == stream && burst.addr_cycle >= 0 && burst.addr_cycle <= latest) return burst.describe();
+      if (burst.stream == stream && burst.addr_cycle >= 0 && burst.addr_cycle <= latest)
+        return burst.describe();
     end
   end
   foreach (ref_model.requests[tag]) begin
     mkc_tb_request request = ref_model.requests[tag];
     if (!idle_tag_stream.exists(tag) || idle_tag_cycle[tag] != request.cycle) continue;
     if (idle_tag_stream[tag] == stream && request.cycle <= latest) begin
-      return $sformatf("fabric tag %0d of line 0x%0h, requested in cycle %0d", tag, request.line_addr,
-                       request.cycle);
+      return $sformatf(
+          "fabric tag %0d of line 0x%0h, requested in cycle %0d",
+          tag,
+          request.line_addr,
+          request.cycle
+      );
     end
   end
   return "";
@@ -122,7 +137,8 @@ task automatic check_idle_bit(int stream, int used);
   value = rdata;
   if (slverr) mkc_tb_error($sformatf("read of S_STATUS[%0d] got PSLVERR", stream));
   if (stream >= used) begin
-    if (!value[4]) mkc_tb_error($sformatf("unused stream %0d reads busy in cycle %0d", stream, access_cycle));
+    if (!value[4])
+      mkc_tb_error($sformatf("unused stream %0d reads busy in cycle %0d", stream, access_cycle));
     return;
   end
   if (!value[4]) begin
@@ -132,7 +148,8 @@ task automatic check_idle_bit(int stream, int used);
   wait_cycles(1);
   work = open_work(stream, access_cycle - 6);
   if (work != "") begin
-    mkc_tb_error($sformatf("stream %0d reads idle in cycle %0d with %s", stream, access_cycle, work));
+    mkc_tb_error($sformatf("stream %0d reads idle in cycle %0d with %s", stream, access_cycle, work
+                 ));
   end
 endtask
 
@@ -165,8 +182,8 @@ task automatic test_stream_idle();
 
   // read timeouts with the data held back past them
   for (int stream = 0; stream < used; stream++) begin
-    apb_write(int'(REG_STREAM_BASE) + stream * STREAM_STRIDE + int'(SREG_TIMEOUT), 32'd1, 4'hF, slverr,
-              access_cycle);
+    apb_write(int'(REG_STREAM_BASE) + stream * STREAM_STRIDE + int'(SREG_TIMEOUT), 32'd1, 4'hF,
+              slverr, access_cycle);
     ref_model.note_timeout(stream, 1, access_cycle);
   end
   cfg.read_percent  = 100;
@@ -180,7 +197,8 @@ task automatic test_stream_idle();
   for (int stream = 0; stream < NUM_STREAMS; stream++) begin
     logic [31:0] value;
     apb_read(int'(REG_STREAM_BASE) + stream * STREAM_STRIDE + int'(SREG_STATUS), value, slverr);
-    if (!value[4]) mkc_tb_error($sformatf("stream %0d reads busy after the traffic has drained", stream));
+    if (!value[4])
+      mkc_tb_error($sformatf("stream %0d reads busy after the traffic has drained", stream));
   end
   mkc_tb_note($sformatf("%0d busy reads of used streams", idle_checks_busy));
   if (idle_checks_busy == 0) mkc_tb_error("no used stream ever read busy");
@@ -204,7 +222,8 @@ task automatic test_log_overflow_saturate();
   release u_dut.u_containment.overflow_q;
   apb_read(int'(REG_LOG_OVERFLOW), value, slverr);
   if (value != OVERFLOW_PRESET) begin
-    mkc_tb_error($sformatf("LOG_OVERFLOW 0x%08h after the preset, expected 0x%08h", value, OVERFLOW_PRESET));
+    mkc_tb_error($sformatf(
+                 "LOG_OVERFLOW 0x%08h after the preset, expected 0x%08h", value, OVERFLOW_PRESET));
   end
 
   cfg.read_percent             = 50;
@@ -225,7 +244,8 @@ task automatic test_log_overflow_saturate();
   expected = longint'(OVERFLOW_PRESET) + counted - in_log;
   if (expected > 64'hFFFF_FFFF) expected = 64'hFFFF_FFFF;
   apb_read(int'(REG_LOG_OVERFLOW), value, slverr);
-  mkc_tb_note($sformatf("log: %0d counted, %0d in the log, LOG_OVERFLOW 0x%08h", counted, in_log, value));
+  mkc_tb_note($sformatf(
+              "log: %0d counted, %0d in the log, LOG_OVERFLOW 0x%08h", counted, in_log, value));
   if (counted - in_log < 16) mkc_tb_error("too few records lost to reach saturation");
   if (longint'(value) != expected) begin
     mkc_tb_error($sformatf("LOG_OVERFLOW 0x%08h, expected 0x%08h", value, expected));

@@ -33,8 +33,8 @@ function automatic void configure_review_test();
 endfunction
 
 // HELPERS
-function automatic mkc_tb_home_plan review_plan(longint line, int kind, int status, int latency, bit hold,
-                                               bit drop);
+function automatic mkc_tb_home_plan review_plan(longint line, int kind, int status, int latency,
+                                                bit hold, bit drop);
   mkc_tb_home_plan plan = new();
   plan.kind    = kind;
   plan.status  = status;
@@ -57,7 +57,7 @@ function automatic mkc_tb_burst review_partial_write(int stream, longint line, i
   mkc_tb_burst burst = traffic.make_full_write(stream, line, 1, id, 0);
   foreach (burst.wstrb[beat]) begin
     beat_strb_t sparse;
-    for (int word = 0; word < LINE_BYTES / 32; word++) sparse[word * 32 +: 32] = $urandom();
+    for (int word = 0; word < LINE_BYTES / 32; word++) sparse[word*32+:32] = $urandom();
     burst.wstrb[beat] = burst.wstrb[beat] & sparse;
   end
   burst.split(cfg.row_bytes, traffic.next_op_uid);
@@ -112,7 +112,9 @@ endtask
 
 task automatic review_wait_data_in(longint line, string what);
   int waited = 0;
-  while (!home.data_in(line)) begin
+  while (!home.data_in(
+      line
+  )) begin
     if (waited++ > 4000) begin
       mkc_tb_error($sformatf("%s: write data not at the home after %0d cycles", what, waited));
       return;
@@ -130,8 +132,8 @@ endtask
 task automatic review_write_timeout(int stream, int ticks);
   bit     slverr;
   longint access_cycle;
-  apb_write(int'(REG_STREAM_BASE) + stream * STREAM_STRIDE + int'(SREG_TIMEOUT), 32'(ticks), 4'hF, slverr,
-            access_cycle);
+  apb_write(int'(REG_STREAM_BASE) + stream * STREAM_STRIDE + int'(SREG_TIMEOUT), 32'(ticks), 4'hF,
+            slverr, access_cycle);
   if (slverr) mkc_tb_error($sformatf("APB write of S_TIMEOUT[%0d] got PSLVERR", stream));
   ref_model.note_timeout(stream, ticks, access_cycle);
 endtask
@@ -181,9 +183,14 @@ task automatic test_fence_read_tags();
       mkc_tb_error($sformatf("round %0d: write W completed before read C was accepted", round));
     end
     wait_quiet();
-    mkc_tb_note($sformatf("round %0d: W completion %0d, A request %0d, B and C done in cycles %0d and %0d",
-                          round, write_burst.ops[0].cmp_cycle, read_a.ops[0].req_cycle, read_b.resp_cycle,
-                          read_c.resp_cycle));
+    mkc_tb_note($sformatf(
+                "round %0d: W completion %0d, A request %0d, B and C done in cycles %0d and %0d",
+                round,
+                write_burst.ops[0].cmp_cycle,
+                read_a.ops[0].req_cycle,
+                read_b.resp_cycle,
+                read_c.resp_cycle
+                ));
   end
 endtask
 
@@ -197,12 +204,13 @@ task automatic test_second_failure();
     longint      lines[3];
     longint      due;
     for (int index = 0; index < 3; index++) begin
-      lines[index]  = traffic.data_line(0) + round * 8 + index;
+      lines[index] = traffic.data_line(0) + round * 8 + index;
       void'(review_plan(lines[index], 1, FAB_OK, -1, 1, 0));
       writes[index] = traffic.make_full_write(0, lines[index], 1, index + 1, index == 1);
       traffic.aw_queue.push_back(writes[index]);
     end
-    for (int index = 0; index < 3; index++) review_wait_data_in(lines[index], $sformatf("W%0d", index));
+    for (int index = 0; index < 3; index++)
+    review_wait_data_in(lines[index], $sformatf("W%0d", index));
     wait_cycles(round * 3);
     due = edge_count + 6;
     review_release(lines[2], FAB_DATA_ERR, due, "W2");
@@ -211,11 +219,20 @@ task automatic test_second_failure();
     wait_quiet();
     if (writes[0].ops[0].cmp_cycle != writes[2].ops[0].cmp_cycle + 1 ||
         writes[1].ops[0].cmp_cycle != writes[0].ops[0].cmp_cycle + 1) begin
-      mkc_tb_error($sformatf("completions at the port in cycles %0d, %0d, %0d, not one cycle apart from W2",
-                             writes[0].ops[0].cmp_cycle, writes[1].ops[0].cmp_cycle, writes[2].ops[0].cmp_cycle));
+      mkc_tb_error($sformatf(
+                   "completions at the port in cycles %0d, %0d, %0d, not one cycle apart from W2",
+                   writes[0].ops[0].cmp_cycle,
+                   writes[1].ops[0].cmp_cycle,
+                   writes[2].ops[0].cmp_cycle
+                   ));
     end
-    mkc_tb_note($sformatf("round %0d: W0 fails in %0d, W1 acknowledged in %0d with commit %0d", round,
-                          writes[0].ops[0].cmp_cycle, writes[1].ops[0].ack_cycle, writes[1].ops[0].committed));
+    mkc_tb_note($sformatf(
+                "round %0d: W0 fails in %0d, W1 acknowledged in %0d with commit %0d",
+                round,
+                writes[0].ops[0].cmp_cycle,
+                writes[1].ops[0].ack_cycle,
+                writes[1].ops[0].committed
+                ));
     review_reenable(0);
     wait_cycles(20);
   end
@@ -243,19 +260,26 @@ task automatic test_reset_ack_transit();
     review_wait_data_in(flag_line, "W1");
     review_release(data_line, FAB_OK, edge_count + 3, "W0");
     review_release(flag_line, FAB_OK, edge_count + 4, "W1");
-    while (!(flag_write.ops[0].version >= 0 && data_write.ops[0].ack_cycle >= 0) && waited++ < 2000) begin
+    while (!(flag_write.ops[0].version >= 0 && data_write.ops[0].ack_cycle >= 0) &&
+    waited++
+    < 2000) begin
       wait_cycles(1);
     end
     if (flag_write.ops[0].version < 0 || data_write.ops[0].version >= 0 || !data_write.ops[0].committed) begin
-      mkc_tb_error($sformatf("round %0d: no flag visible with the data commit in transit (flag version %0d, data version %0d, data committed %0d)",
-                             round, flag_write.ops[0].version, data_write.ops[0].version,
-                             data_write.ops[0].committed));
+      mkc_tb_error($sformatf(
+                   "round %0d: no flag visible with the data commit in transit (flag version %0d, data version %0d, data committed %0d)",
+                   round,
+                   flag_write.ops[0].version,
+                   data_write.ops[0].version,
+                   data_write.ops[0].committed
+                   ));
     end
     observer.poll(flag_line, edge_count);
     assert_reset(mkc_tb_range(2, 8));
     observer.sweep(edge_count);
     if (data_write.ops[0].version < 0) begin
-      mkc_tb_error($sformatf("round %0d: data commit sent before the reset was never applied", round));
+      mkc_tb_error($sformatf("round %0d: data commit sent before the reset was never applied", round
+                   ));
     end
     wait_cycles(mkc_tb_range(0, 3));
 
@@ -291,7 +315,9 @@ task automatic test_timeout_behind_write();
   queued.ops[0].timeout_possible = 1;
   queued.ops[0].may_error        = 1;
   wait_quiet();
-  mkc_tb_note($sformatf("read R answered in cycle %0d, request %0d", queued.resp_cycle, queued.ops[0].req_cycle));
+  mkc_tb_note(
+      $sformatf(
+      "read R answered in cycle %0d, request %0d", queued.resp_cycle, queued.ops[0].req_cycle));
 endtask
 
 task automatic test_timeout_behind_read();
@@ -312,7 +338,9 @@ task automatic test_timeout_behind_read();
   queued.ops[0].timeout_possible = 1;
   queued.ops[0].may_drop         = 1;
   wait_quiet();
-  mkc_tb_note($sformatf("write W answered in cycle %0d, request %0d", queued.resp_cycle, queued.ops[0].req_cycle));
+  mkc_tb_note(
+      $sformatf(
+      "write W answered in cycle %0d, request %0d", queued.resp_cycle, queued.ops[0].req_cycle));
 endtask
 
 // RE-ENABLE AND A DROPPED WRITE IN THE FENCE
@@ -332,7 +360,9 @@ task automatic test_reenable_fence();
   // +slow_read=N answers the read after N cycles instead of never, to see what the fence waits on
   void'($value$plusargs("slow_read=%d", slow_latency));
   review_write_timeout(1, (slow_latency > 0) ? 0 : 1);
-  void'(review_plan(line_shared, 0, -1, (slow_latency > 0) ? slow_latency : -1, 0, slow_latency == 0));
+  void'(review_plan(
+      line_shared, 0, -1, (slow_latency > 0) ? slow_latency : -1, 0, slow_latency == 0
+  ));
   slow_read = traffic.make_full_read(1, line_shared, 1, 1, 0);
   traffic.ar_queue.push_back(slow_read);
   review_wait_request(slow_read.ops[0], "read of stream 1");
@@ -355,15 +385,23 @@ task automatic test_reenable_fence();
   fenced = traffic.make_full_read(0, traffic.data_line(0) + 9, 1, 4, 0);
   traffic.ar_queue.push_back(fenced);
   wait_quiet();
-  if (dropped.ops[0].req_cycle >= 0) mkc_tb_error("write D reached the fabric after its stream failed");
+  if (dropped.ops[0].req_cycle >= 0)
+    mkc_tb_error("write D reached the fabric after its stream failed");
   // D is dropped before the AR, so it holds no fence and the read goes at home latency. A
   // timeout of stream 0 (64 ticks) must not be what lets it out.
   if (fenced.resp_cycle < 0 || fenced.resp_cycle > fenced.addr_cycle + 400) begin
-    mkc_tb_error($sformatf("strict read accepted in cycle %0d answered in cycle %0d, more than 400 cycles later",
-                           fenced.addr_cycle, fenced.resp_cycle));
+    mkc_tb_error($sformatf(
+                 "strict read accepted in cycle %0d answered in cycle %0d, more than 400 cycles later",
+                 fenced.addr_cycle,
+                 fenced.resp_cycle
+                 ));
   end
-  mkc_tb_note($sformatf("failure %0d, strict read accepted %0d and answered %0d", failure_cycle,
-                        fenced.addr_cycle, fenced.resp_cycle));
+  mkc_tb_note($sformatf(
+              "failure %0d, strict read accepted %0d and answered %0d",
+              failure_cycle,
+              fenced.addr_cycle,
+              fenced.resp_cycle
+              ));
 endtask
 
 // FAILURE WHILE A BURST AND ITS FLAG ARE SPLIT
@@ -389,15 +427,21 @@ task automatic test_split_abort_flag();
   review_wait_request(data_burst.ops[4], "data line 4");
   foreach (data_burst.ops[position]) if (data_burst.ops[position].req_cycle >= 0) sent++;
   if (sent >= data_burst.ops.size() - 4) begin
-    mkc_tb_error($sformatf("%0d of %0d data lines already sent at the failure", sent, data_burst.ops.size()));
+    mkc_tb_error($sformatf(
+                 "%0d of %0d data lines already sent at the failure", sent, data_burst.ops.size()));
   end
   review_release(line_older, FAB_NONDATA_ERR, edge_count + 2, "older write");
   review_wait_ack(older.ops[0], "older write");
   review_reenable(0);
   wait_quiet();
-  if (flag_burst.ops[0].req_cycle >= 0) mkc_tb_error("the flag reached the fabric after the failure");
-  mkc_tb_note($sformatf("failure in cycle %0d with %0d of %0d data lines sent", older.ops[0].cmp_cycle, sent,
-                        data_burst.ops.size()));
+  if (flag_burst.ops[0].req_cycle >= 0)
+    mkc_tb_error("the flag reached the fabric after the failure");
+  mkc_tb_note($sformatf(
+              "failure in cycle %0d with %0d of %0d data lines sent",
+              older.ops[0].cmp_cycle,
+              sent,
+              data_burst.ops.size()
+              ));
 
   data_burst = traffic.make_full_write(0, traffic.data_line(0) + 64, 4, 2, 0);
   flag_burst = traffic.make_full_write(0, traffic.flag_line(0), 1, 3, 0);
@@ -444,16 +488,27 @@ task automatic test_chain_contained();
     review_release(line_older, FAB_DATA_ERR, edge_count + 2, "older write of stream 2");
     wait_quiet();
     if (first.ops[0].cmp_cycle < older.ops[0].cmp_cycle + 20) begin
-      mkc_tb_error($sformatf("T1 completed in cycle %0d, too close to the failure in %0d", first.ops[0].cmp_cycle,
-                             older.ops[0].cmp_cycle));
+      mkc_tb_error($sformatf(
+                   "T1 completed in cycle %0d, too close to the failure in %0d",
+                   first.ops[0].cmp_cycle,
+                   older.ops[0].cmp_cycle
+                   ));
     end
     if (last.ops[0].req_cycle >= 0 && last.ops[0].req_cycle < first.ops[0].ack_cycle) begin
-      mkc_tb_error($sformatf("T3 requested in cycle %0d, before T1's acknowledge in %0d", last.ops[0].req_cycle,
-                             first.ops[0].ack_cycle));
+      mkc_tb_error($sformatf(
+                   "T3 requested in cycle %0d, before T1's acknowledge in %0d",
+                   last.ops[0].req_cycle,
+                   first.ops[0].ack_cycle
+                   ));
     end
-    mkc_tb_note($sformatf("round %0d: failure %0d, T1 acknowledge %0d, T2 request %0d, T3 request %0d", round,
-                          older.ops[0].cmp_cycle, first.ops[0].ack_cycle, middle.ops[0].req_cycle,
-                          last.ops[0].req_cycle));
+    mkc_tb_note($sformatf(
+                "round %0d: failure %0d, T1 acknowledge %0d, T2 request %0d, T3 request %0d",
+                round,
+                older.ops[0].cmp_cycle,
+                first.ops[0].ack_cycle,
+                middle.ops[0].req_cycle,
+                last.ops[0].req_cycle
+                ));
     review_reenable(2);
     wait_cycles(8);
   end
@@ -485,7 +540,7 @@ task automatic test_drop_w_lag();
       fillers.push_back(traffic.make_full_write(1, line, 1, 2, 0));
       traffic.aw_queue.push_back(fillers[index]);
     end
-    review_wait_request(fillers[filler_count - 1].ops[0], "last filler");
+    review_wait_request(fillers[filler_count-1].ops[0], "last filler");
     dropped = traffic.make_full_write(0, traffic.data_line(0) + 320 + round, 1, 3, 0);
     dropped.w_lag = 250;
     traffic.aw_queue.push_back(dropped);
@@ -497,14 +552,23 @@ task automatic test_drop_w_lag();
     wait_cycles(10);
     review_release(line_older + round, FAB_DATA_ERR, edge_count + 2, "older write");
     wait_quiet();
-    if (dropped.ops[0].req_cycle >= 0) mkc_tb_error("write D reached the fabric after its stream failed");
+    if (dropped.ops[0].req_cycle >= 0)
+      mkc_tb_error("write D reached the fabric after its stream failed");
     if (dropped.wlast_cycle < older.ops[0].cmp_cycle + 100) begin
-      mkc_tb_error($sformatf("write D's WLAST in cycle %0d, not well after the failure in %0d", dropped.wlast_cycle,
-                             older.ops[0].cmp_cycle));
+      mkc_tb_error($sformatf(
+                   "write D's WLAST in cycle %0d, not well after the failure in %0d",
+                   dropped.wlast_cycle,
+                   older.ops[0].cmp_cycle
+                   ));
     end
-    mkc_tb_note($sformatf("round %0d: failure %0d, D WLAST %0d, D B %0d, first partial request %0d", round,
-                          older.ops[0].cmp_cycle, dropped.wlast_cycle, dropped.resp_cycle,
-                          partials[0].ops[0].req_cycle));
+    mkc_tb_note($sformatf(
+                "round %0d: failure %0d, D WLAST %0d, D B %0d, first partial request %0d",
+                round,
+                older.ops[0].cmp_cycle,
+                dropped.wlast_cycle,
+                dropped.resp_cycle,
+                partials[0].ops[0].req_cycle
+                ));
     review_reenable(0);
     wait_cycles(8);
   end
@@ -536,7 +600,9 @@ task automatic test_retry_timing();
   traffic.use_streams(4);
   start_random(cfg.num_bursts);
   wait_quiet();
-  $display("RESULT retry_timing retries=%0d retry_latency_max=%0d grant_gap_min=%0d grant_gap_max=%0d grants_ahead=%0d",
-           home.retries, home.retry_latency_max, home.grant_gap_min, home.grant_gap_max, home.grants_ahead);
+  $display(
+      "RESULT retry_timing retries=%0d retry_latency_max=%0d grant_gap_min=%0d grant_gap_max=%0d grants_ahead=%0d",
+      home.retries, home.retry_latency_max, home.grant_gap_min, home.grant_gap_max,
+      home.grants_ahead);
   if (home.retries < 20) mkc_tb_error($sformatf("only %0d refusals", home.retries));
 endtask

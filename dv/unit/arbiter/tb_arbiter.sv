@@ -22,7 +22,7 @@ module tb_arbiter;
   always #5 clk = ~clk;
 
   mkc_rr_arbiter #(
-    .N (N)
+    .N(N)
   ) u_dut (
     .clk     (clk),
     .rst_n   (rst_n),
@@ -34,7 +34,7 @@ module tb_arbiter;
   );
 
   mkc_find_first #(
-    .N (N)
+    .N(N)
   ) u_first (
     .req_i    (req),
     .valid_o  (first_valid),
@@ -84,7 +84,8 @@ module tb_arbiter;
       // the pointer sits just past the last winner that was taken
       expected = next_after(req, last_winner);
       if (valid && (index != IDX_W'(expected) || grant != (N'(1) << expected))) begin
-        $display("ERROR round robin %b after %0d: got %0d expected %0d", req, last_winner, index, expected);
+        $display("ERROR round robin %b after %0d: got %0d expected %0d", req, last_winner, index,
+                 expected);
         errors++;
       end
       if (valid && take) last_winner = int'(index);

@@ -9,19 +9,19 @@ module tb_fabric_port
   parameter int unsigned NUM_SLICES      = 8
 );
 
-  localparam int NWR      = NUM_WR_TRACKERS;
-  localparam int NRD      = NUM_RD_TRACKERS;
+  localparam int NWR = NUM_WR_TRACKERS;
+  localparam int NRD = NUM_RD_TRACKERS;
   localparam int NUM_TAGS = NWR + NRD;
-  localparam int STRB_W   = DATA_WIDTH / 8;
+  localparam int STRB_W = DATA_WIDTH / 8;
   localparam int POISON_W = DATA_WIDTH / 64;
-  localparam int BEATS    = LINE_BITS / DATA_WIDTH;
-  localparam int CH_REQ   = 0;  // home to bridge channels
-  localparam int CH_RSP   = 1;
-  localparam int CH_DAT   = 2;
-  localparam int TX_WR    = 0;  // bridge to home channels
-  localparam int TX_RD    = 1;
-  localparam int TX_RSP   = 2;
-  localparam int TX_DAT   = 3;
+  localparam int BEATS = LINE_BITS / DATA_WIDTH;
+  localparam int CH_REQ = 0;  // home to bridge channels
+  localparam int CH_RSP = 1;
+  localparam int CH_DAT = 2;
+  localparam int TX_WR = 0;  // bridge to home channels
+  localparam int TX_RD = 1;
+  localparam int TX_RSP = 2;
+  localparam int TX_DAT = 3;
   localparam int HOLD_UNTIL_SENT = 1 << 30;
 
   // DUT SIGNALS
@@ -289,7 +289,7 @@ module tb_fabric_port
     logic [2:0] fold;
     fold = '0;
     for (int b = 0; b < LINE_ADDR_W; b++) begin
-      fold[b % 3] ^= line[b];
+      fold[b%3] ^= line[b];
     end
     return mkc_slice_t'(fold & 3'(NUM_SLICES - 1));
   endfunction
@@ -298,7 +298,9 @@ module tb_fabric_port
     mkc_line_addr_t line;
     do begin
       line = {$urandom, $urandom};
-    end while (int'(slice_of(line)) != slice);
+    end while (int'(slice_of(
+        line
+    )) != slice);
     return line;
   endfunction
 
@@ -521,8 +523,16 @@ module tb_fabric_port
         end
       endcase
       if (valid != have || (have && !match)) begin
-        fail($sformatf("channel %0d forward: valid %0d, expected %0d; req %p rsp %p dat %p, expected %p",
-                       ch, valid, have, fp_all_rx_req, fp_all_rx_rsp, fp_rt_rx_dat, expected));
+        fail($sformatf(
+             "channel %0d forward: valid %0d, expected %0d; req %p rsp %p dat %p, expected %p",
+             ch,
+             valid,
+             have,
+             fp_all_rx_req,
+             fp_all_rx_rsp,
+             fp_rt_rx_dat,
+             expected
+             ));
       end
     end
   endtask
@@ -568,16 +578,20 @@ module tb_fabric_port
     end
     expected = lane_expect[lane].pop_front();
     if (req != expected.req || cycle - expected.cycle > 3) begin
-      fail($sformatf("lane %0d message %p, expected %p from cycle %0d", lane, req, expected.req,
-                     expected.cycle));
+      fail(
+          $sformatf(
+          "lane %0d message %p, expected %p from cycle %0d", lane, req, expected.req, expected.cycle
+          ));
     end
     tag   = int'(req.tag);
     slice = int'(req.slice);
     if (req.reserved) begin
       sent_count[lane]++;
-      if (home_reserved[slice] <= 0) fail($sformatf("resend of tag %0d without a reserved credit", tag));
+      if (home_reserved[slice] <= 0)
+        fail($sformatf("resend of tag %0d without a reserved credit", tag));
       home_reserved[slice]--;
-      if (home_state[tag] != H_RETRIED) fail($sformatf("resend of tag %0d that was not refused", tag));
+      if (home_state[tag] != H_RETRIED)
+        fail($sformatf("resend of tag %0d that was not refused", tag));
     end else begin
       home_take_credit(lane, "request");
       if (home_state[tag] != H_IDLE) fail($sformatf("request for busy tag %0d", tag));
@@ -621,11 +635,17 @@ module tb_fabric_port
     if (fab_txdat.slice != slice_of(wr_line[tag]) || fab_txdat.last != (beat == BEATS - 1)) begin
       fail($sformatf("data header %p for tag %0d", fab_txdat, tag));
     end
-    if (fab_txdat_data != write_data(tag, wr_gen[tag], beat)) fail($sformatf("data of tag %0d", tag));
+    if (fab_txdat_data != write_data(tag, wr_gen[tag], beat))
+      fail($sformatf("data of tag %0d", tag));
     if (fab_txdat_mask != wr_mask[tag][beat]) fail($sformatf("mask of tag %0d", tag));
     if (fab_txdat_poison != (wr_poison[tag][beat] | wr_ded[tag][beat])) begin
-      fail($sformatf("poison of tag %0d: %b, expected %b | %b", tag, fab_txdat_poison,
-                     wr_poison[tag][beat], wr_ded[tag][beat]));
+      fail($sformatf(
+           "poison of tag %0d: %b, expected %b | %b",
+           tag,
+           fab_txdat_poison,
+           wr_poison[tag][beat],
+           wr_ded[tag][beat]
+           ));
     end
     if (home_flits[tag] == (1 << BEATS) - 1) begin
       home_state[tag] = H_WAIT_ACK;
@@ -640,7 +660,8 @@ module tb_fabric_port
       fail($sformatf("acknowledge for tag %0d without a completion", tag));
       return;
     end
-    if (fab_txrsp.slice != slice_of(home_line[tag])) fail($sformatf("acknowledge slice, tag %0d", tag));
+    if (fab_txrsp.slice != slice_of(home_line[tag]))
+      fail($sformatf("acknowledge slice, tag %0d", tag));
     if (fab_txrsp.commit != wr_commit[tag]) fail($sformatf("acknowledge commit, tag %0d", tag));
     home_state[tag] = H_IDLE;
   endtask
@@ -656,8 +677,10 @@ module tb_fabric_port
         rx_credits[ch]--;
         if (msg.bad) begin
           // a quarantined tag may be allocated again once the message has been decoded
-          if (msg.err.tag_valid && msg.err.is_read && rd_hold[msg.err.tag] > 4) rd_hold[msg.err.tag] = 4;
-          if (msg.err.tag_valid && !msg.err.is_read && wr_hold[msg.err.tag] > 4) wr_hold[msg.err.tag] = 4;
+          if (msg.err.tag_valid && msg.err.is_read && rd_hold[msg.err.tag] > 4)
+            rd_hold[msg.err.tag] = 4;
+          if (msg.err.tag_valid && !msg.err.is_read && wr_hold[msg.err.tag] > 4)
+            wr_hold[msg.err.tag] = 4;
           errors_injected++;
           err_expect.push_back('{cycle + 2, msg.err});
         end else begin
@@ -721,7 +744,7 @@ module tb_fabric_port
 
   // One credit per cycle and channel, the initial handout first.
   task automatic home_return_credits();
-    logic pulse [4];
+    logic pulse[4];
     for (int ch = 0; ch < 4; ch++) begin
       while (tx_due[ch].size() > 0 && tx_due[ch][0] <= cycle) begin
         void'(tx_due[ch].pop_front());
@@ -800,7 +823,8 @@ module tb_fabric_port
 
     if (fp_all_rx_req.valid && fp_all_rx_req.kind == FAB_DBGRANT) begin
       int t = int'(fp_all_rx_req.tag);
-      if (wr_state[t] != T_SENT) fail($sformatf("grant for tag %0d in state %s", t, wr_state[t].name()));
+      if (wr_state[t] != T_SENT)
+        fail($sformatf("grant for tag %0d in state %s", t, wr_state[t].name()));
       wr_state[t] = T_GRANTED;
     end
 
@@ -808,17 +832,20 @@ module tb_fabric_port
       int t = int'(fp_all_rx_rsp.tag);
       if (fp_all_rx_rsp.kind == FAB_RETRY) begin
         if (fp_all_rx_rsp.is_read) begin
-          if (rd_state[t] != T_SENT) fail($sformatf("retry for read %0d in %s", t, rd_state[t].name()));
+          if (rd_state[t] != T_SENT)
+            fail($sformatf("retry for read %0d in %s", t, rd_state[t].name()));
           rd_state[t] = T_RETRY;
           retry_count[NWR+t]++;
         end else begin
-          if (wr_state[t] != T_SENT) fail($sformatf("retry for write %0d in %s", t, wr_state[t].name()));
+          if (wr_state[t] != T_SENT)
+            fail($sformatf("retry for write %0d in %s", t, wr_state[t].name()));
           wr_state[t] = T_RETRY;
           retry_count[t]++;
         end
       end else begin
         bit ded = 1'b0;
-        if (wr_state[t] != T_DATA_SENT) fail($sformatf("completion for write %0d in %s", t, wr_state[t].name()));
+        if (wr_state[t] != T_DATA_SENT)
+          fail($sformatf("completion for write %0d in %s", t, wr_state[t].name()));
         for (int b = 0; b < BEATS; b++) ded |= |wr_ded[t][b];
         wr_state[t]  = T_DONE;
         wr_commit[t] = (fp_all_rx_rsp.status == FAB_OK) && !wr_aborted[t] && !ded;
@@ -830,14 +857,17 @@ module tb_fabric_port
       int t = int'(fp_wt_data_sent.tag);
       bit ded = 1'b0;
       for (int b = 0; b < BEATS; b++) ded |= |wr_ded[t][b];
-      if (wr_state[t] != T_GRANTED) fail($sformatf("data sent for tag %0d in %s", t, wr_state[t].name()));
-      if (fp_wt_data_sent.ded != ded) fail($sformatf("data sent ded %0d for tag %0d", fp_wt_data_sent.ded, t));
+      if (wr_state[t] != T_GRANTED)
+        fail($sformatf("data sent for tag %0d in %s", t, wr_state[t].name()));
+      if (fp_wt_data_sent.ded != ded)
+        fail($sformatf("data sent ded %0d for tag %0d", fp_wt_data_sent.ded, t));
       wr_state[t] = T_DATA_SENT;
     end
 
     if (fp_rt_rx_dat.valid) begin
       int r = int'(fp_rt_rx_dat.tag);
-      if (rd_state[r] != T_SENT) fail($sformatf("read data for tag %0d in %s", r, rd_state[r].name()));
+      if (rd_state[r] != T_SENT)
+        fail($sformatf("read data for tag %0d in %s", r, rd_state[r].name()));
       if (rd_beats[r][fp_rt_rx_dat.beat]) fail($sformatf("read beat twice, tag %0d", r));
       rd_beats[r][fp_rt_rx_dat.beat] = 1'b1;
       if (rd_beats[r] == (1 << BEATS) - 1) begin
@@ -902,12 +932,21 @@ module tb_fabric_port
     for (int u = first; u < last; u++) begin
       bit waiting = (u < NWR) ? wr_req_driven[u] : rd_req_driven[u-NWR];
       if (resend_due[u] >= 0 && resend_due[u] <= cycle) begin
-        fail($sformatf("new request of tag %0d while the resend of tag %0d is owed since cycle %0d",
-                       tag, u, resend_due[u]));
+        fail($sformatf(
+             "new request of tag %0d while the resend of tag %0d is owed since cycle %0d",
+             tag,
+             u,
+             resend_due[u]
+             ));
       end
       if (u != tag && waiting && ready_cycle[u] < ready_cycle[tag] && !ready_stale[tag]) begin
-        fail($sformatf("tag %0d, ready in cycle %0d, went ahead of tag %0d, ready in cycle %0d",
-                       tag, ready_cycle[tag], u, ready_cycle[u]));
+        fail($sformatf(
+             "tag %0d, ready in cycle %0d, went ahead of tag %0d, ready in cycle %0d",
+             tag,
+             ready_cycle[tag],
+             u,
+             ready_cycle[u]
+             ));
       end
     end
     ready_stale[tag] = 1'b0;
@@ -986,12 +1025,14 @@ module tb_fabric_port
     for (int k = 0; k < 4; k++) begin
       int t = rnd(0, NWR - 1);
       int r = rnd(0, NRD - 1);
-      if (wr_state[t] == T_IDLE && wr_hold[t] == 0 && home_state[t] == H_IDLE &&
-          rnd(0, 99) < alloc_percent) begin
+      if (wr_state[t] == T_IDLE && wr_hold[t] == 0 && home_state[t] == H_IDLE && rnd(
+              0, 99
+          ) < alloc_percent) begin
         allocate_write(t, {$urandom, $urandom});
       end
-      if (rd_state[r] == T_IDLE && rd_hold[r] == 0 && home_state[NWR+r] == H_IDLE &&
-          rnd(0, 99) < alloc_percent) begin
+      if (rd_state[r] == T_IDLE && rd_hold[r] == 0 && home_state[NWR+r] == H_IDLE && rnd(
+              0, 99
+          ) < alloc_percent) begin
         allocate_read(r, {$urandom, $urandom});
       end
     end
@@ -1027,7 +1068,7 @@ module tb_fabric_port
   task automatic drive_trackers();
     for (int t = 0; t < NWR; t++) begin
       if ((wr_state[t] == T_READY) && !wr_req_driven[t]) ready_cycle[t] = cycle;
-      wr_req_driven[t]        = (wr_state[t] == T_READY);
+      wr_req_driven[t] = (wr_state[t] == T_READY);
       wt_fp_req_vec[t]       <= (wr_state[t] == T_READY);
       wt_fp_data_vec[t]      <= (wr_state[t] == T_GRANTED);
       wt_fp_req_info[t]      <= wr_info[t];
@@ -1035,7 +1076,7 @@ module tb_fabric_port
     end
     for (int r = 0; r < NRD; r++) begin
       if ((rd_state[r] == T_READY) && !rd_req_driven[r]) ready_cycle[NWR+r] = cycle;
-      rd_req_driven[r]        = (rd_state[r] == T_READY);
+      rd_req_driven[r] = (rd_state[r] == T_READY);
       rt_fp_req_vec[r]       <= (rd_state[r] == T_READY);
       rt_fp_req_info[r]      <= rd_info[r];
       oe_all_rd_line_addr[r] <= rd_line[r];
@@ -1138,7 +1179,8 @@ module tb_fabric_port
       @(negedge clk);
       waited++;
     end
-    if (wr_state[t] != state) fail($sformatf("%s: write %0d stuck in %s", what, t, wr_state[t].name()));
+    if (wr_state[t] != state)
+      fail($sformatf("%s: write %0d stuck in %s", what, t, wr_state[t].name()));
   endtask
 
   task automatic wait_read_state(int r, tracker_state_e state, int limit, string what);
@@ -1147,7 +1189,8 @@ module tb_fabric_port
       @(negedge clk);
       waited++;
     end
-    if (rd_state[r] != state) fail($sformatf("%s: read %0d stuck in %s", what, r, rd_state[r].name()));
+    if (rd_state[r] != state)
+      fail($sformatf("%s: read %0d stuck in %s", what, r, rd_state[r].name()));
   endtask
 
   task automatic wait_home_state(int tag, home_state_e state, int limit, string what);
@@ -1156,7 +1199,8 @@ module tb_fabric_port
       @(negedge clk);
       waited++;
     end
-    if (home_state[tag] != state) fail($sformatf("%s: home tag %0d in %s", what, tag, home_state[tag].name()));
+    if (home_state[tag] != state)
+      fail($sformatf("%s: home tag %0d in %s", what, tag, home_state[tag].name()));
   endtask
 
   function automatic int resends(int tag);
@@ -1165,7 +1209,9 @@ module tb_fabric_port
 
   task automatic wait_resends(int tag, int count, int limit, string what);
     int waited = 0;
-    while (resends(tag) < count && waited < limit) begin
+    while (resends(
+        tag
+    ) < count && waited < limit) begin
       @(negedge clk);
       waited++;
     end
@@ -1190,14 +1236,18 @@ module tb_fabric_port
     wait_cycles(20);
     if (busy) fail($sformatf("%s: traffic did not drain", what));
     for (int ch = 0; ch < 3; ch++) begin
-      if (rx_credits[ch] != RX_CREDITS) fail($sformatf("%s: channel %0d holds %0d credits", what, ch, rx_credits[ch]));
+      if (rx_credits[ch] != RX_CREDITS)
+        fail($sformatf("%s: channel %0d holds %0d credits", what, ch, rx_credits[ch]));
     end
     for (int s = 0; s < NUM_SLICES; s++) begin
-      if (home_reserved[s] != 0) fail($sformatf("%s: slice %0d has %0d unused grants", what, s, home_reserved[s]));
+      if (home_reserved[s] != 0)
+        fail($sformatf("%s: slice %0d has %0d unused grants", what, s, home_reserved[s]));
     end
     for (int t = 0; t < NUM_TAGS; t++) begin
       if (retry_count[t] != resend_count[t]) begin
-        fail($sformatf("%s: tag %0d retried %0d times, resent %0d", what, t, retry_count[t], resend_count[t]));
+        fail($sformatf(
+             "%s: tag %0d retried %0d times, resent %0d", what, t, retry_count[t], resend_count[t]
+             ));
       end
     end
   endtask
@@ -1443,7 +1493,8 @@ module tb_fabric_port
       wait_cycles(1);
     end
     drain("ready order");
-    if (order_checks - checks != 8 * groups) fail($sformatf("ready order: %0d picks checked", order_checks - checks));
+    if (order_checks - checks != 8 * groups)
+      fail($sformatf("ready order: %0d picks checked", order_checks - checks));
   endtask
 
   // DIRECTED: A RESEND GOES AHEAD OF WAITING NEW REQUESTS
@@ -1505,8 +1556,9 @@ module tb_fabric_port
     for (int ch = 0; ch < 4; ch++) begin
       rate[ch] = real'(sent_count[ch] - start_sent[ch]) / real'(window);
     end
-    $display("RESULT write lane %0.3f read lane %0.3f acknowledges %0.3f data flits %0.3f per cycle",
-             rate[TX_WR], rate[TX_RD], rate[TX_RSP], rate[TX_DAT]);
+    $display(
+        "RESULT write lane %0.3f read lane %0.3f acknowledges %0.3f data flits %0.3f per cycle",
+        rate[TX_WR], rate[TX_RD], rate[TX_RSP], rate[TX_DAT]);
     // At 256 bits a line needs two flits, so the data channels carry half a line per cycle.
     // Below 32 trackers the bench round trip, not the port, sets the rate.
     need_lane = 0.9 / BEATS;
@@ -1588,10 +1640,11 @@ module tb_fabric_port
     do_reset(3);
     run_random("random traffic", 12000);
 
-    $display("RESULT retries %0d, protocol errors injected %0d reported %0d",
-             retries_sent, errors_injected, errors_seen);
-    $display("RESULT lane order: %0d new requests and %0d resends checked (%0d sent in their matching cycle), %0d requests dropped unsent",
-             order_checks, resends_checked, resends_at_once, drops);
+    $display("RESULT retries %0d, protocol errors injected %0d reported %0d", retries_sent,
+             errors_injected, errors_seen);
+    $display(
+        "RESULT lane order: %0d new requests and %0d resends checked (%0d sent in their matching cycle), %0d requests dropped unsent",
+        order_checks, resends_checked, resends_at_once, drops);
     if (order_checks == 0 || resends_checked == 0 || resends_at_once == 0 || drops == 0) begin
       fail("lane order checks did not run");
     end

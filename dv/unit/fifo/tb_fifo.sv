@@ -54,8 +54,8 @@ module tb_fifo;
       @(negedge clk);
       if (out_valid != (model.size() != 0) || in_ready != (model.size() != DEPTH)
           || level != 3'(model.size())) begin
-        $display("ERROR cycle %0d flags: valid %b ready %b level %0d model %0d",
-                 cycle, out_valid, in_ready, level, model.size());
+        $display("ERROR cycle %0d flags: valid %b ready %b level %0d model %0d", cycle, out_valid,
+                 in_ready, level, model.size());
         errors++;
       end
       if (out_valid && out_ready) begin

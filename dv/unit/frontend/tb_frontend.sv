@@ -2,21 +2,21 @@
 module tb_frontend;
   import mkc_pkg::*;
 
-  parameter int unsigned DATA_WIDTH      = 512;
+  parameter int unsigned DATA_WIDTH = 512;
   parameter int unsigned NUM_WR_TRACKERS = 64;
   parameter int unsigned NUM_RD_TRACKERS = 96;
-  parameter int unsigned NUM_STREAMS     = 32;
-  parameter int unsigned NUM_SLICES      = 8;   // accepted so that the top-level configurations apply
+  parameter int unsigned NUM_STREAMS = 32;
+  parameter int unsigned NUM_SLICES = 8;  // accepted so that the top-level configurations apply
 
-  localparam int unsigned STRB_W    = DATA_WIDTH / 8;
-  localparam int unsigned POISON_W  = DATA_WIDTH / 64;
-  localparam int unsigned ROWS      = LINE_BYTES / STRB_W;
+  localparam int unsigned STRB_W = DATA_WIDTH / 8;
+  localparam int unsigned POISON_W = DATA_WIDTH / 64;
+  localparam int unsigned ROWS = LINE_BYTES / STRB_W;
   localparam int unsigned LANE_BITS = $clog2(STRB_W);
-  localparam int unsigned WORD_W    = DATA_WIDTH + POISON_W * CHECK_W;
+  localparam int unsigned WORD_W = DATA_WIDTH + POISON_W * CHECK_W;
 
   typedef logic [DATA_WIDTH-1:0] row_t;
-  typedef logic [STRB_W-1:0]     strb_t;
-  typedef logic [POISON_W-1:0]   poison_t;
+  typedef logic [STRB_W-1:0] strb_t;
+  typedef logic [POISON_W-1:0] poison_t;
 
   // CLOCK, RESET AND DUT
   logic clk = 1'b0;
@@ -212,9 +212,9 @@ module tb_frontend;
   } free_event_t;
 
   localparam int unsigned POOL_WBURST = 0;
-  localparam int unsigned POOL_WTAG   = 1;
+  localparam int unsigned POOL_WTAG = 1;
   localparam int unsigned POOL_RBURST = 2;
-  localparam int unsigned POOL_RTAG   = 3;
+  localparam int unsigned POOL_RTAG = 3;
 
   // TEST STATE
   longint        cycle;
@@ -394,7 +394,8 @@ module tb_frontend;
       end else if (row[0] != op.first_row) begin
         op.beats_second++;
       end else begin
-        fail($sformatf("model: burst %0d goes back to an earlier row inside one line op", b.number));
+        fail($sformatf("model: burst %0d goes back to an earlier row inside one line op", b.number
+             ));
       end
       if (b.is_write) begin
         for (int unsigned i = 0; i < STRB_W; i++) begin
@@ -405,7 +406,7 @@ module tb_frontend;
         end
         for (int unsigned k = 0; k < POISON_W; k++) begin
           if (b.wuser[n][k] && (|b.strb[n][8*k+:8])) begin
-            op.poison[row * POISON_W + k] = 1'b1;
+            op.poison[row*POISON_W+k] = 1'b1;
           end
         end
       end
@@ -675,8 +676,14 @@ module tb_frontend;
         if (fe_all_wburst_alloc.id != b.id || fe_all_wburst_alloc.stream != b.stream
             || fe_all_wburst_alloc.relaxed != b.relaxed || fe_all_wburst_alloc.nosnoop != b.nosnoop
             || fe_all_wburst_alloc.err != b.err || fe_all_wburst_alloc.b_late != b.b_late) begin
-          fail($sformatf("write burst %0d accept fields differ (err %0d expected %0d, B mode %0d expected %0d)",
-                         b.number, fe_all_wburst_alloc.err, b.err, fe_all_wburst_alloc.b_late, b.b_late));
+          fail($sformatf(
+               "write burst %0d accept fields differ (err %0d expected %0d, B mode %0d expected %0d)",
+               b.number,
+               fe_all_wburst_alloc.err,
+               b.err,
+               fe_all_wburst_alloc.b_late,
+               b.b_late
+               ));
         end
         pool_busy[POOL_WBURST][b.index] = 1'b1;
         wr_split.push_back(b);
@@ -726,13 +733,25 @@ module tb_frontend;
         if (fe_all_wr_alloc.burst != b.index || fe_all_wr_alloc.line_addr != op.line
             || fe_all_wr_alloc.stream != b.stream || fe_all_wr_alloc.relaxed != b.relaxed
             || fe_all_wr_alloc.nosnoop != b.nosnoop || fe_all_wr_alloc.last != op.last) begin
-          fail($sformatf("write op %0d of burst %0d: line %h last %0d burst %0d, expected line %h last %0d burst %0d",
-                         b.ops_issued, b.number, fe_all_wr_alloc.line_addr, fe_all_wr_alloc.last,
-                         fe_all_wr_alloc.burst, op.line, op.last, b.index));
+          fail($sformatf(
+               "write op %0d of burst %0d: line %h last %0d burst %0d, expected line %h last %0d burst %0d",
+               b.ops_issued,
+               b.number,
+               fe_all_wr_alloc.line_addr,
+               fe_all_wr_alloc.last,
+               fe_all_wr_alloc.burst,
+               op.line,
+               op.last,
+               b.index
+               ));
         end
         if (fe_all_wr_alloc.has_tag != !untagged) begin
-          fail($sformatf("write op of burst %0d has_tag %0d, expected %0d", b.number,
-                         fe_all_wr_alloc.has_tag, !untagged));
+          fail($sformatf(
+               "write op of burst %0d has_tag %0d, expected %0d",
+               b.number,
+               fe_all_wr_alloc.has_tag,
+               !untagged
+               ));
         end
         op.has_tag = fe_all_wr_alloc.has_tag;
         op.tag     = fe_all_wr_alloc.tag;
@@ -765,8 +784,13 @@ module tb_frontend;
         if (fe_wt_wline.has_tag != op.has_tag || (op.has_tag && fe_wt_wline.tag != op.tag)
             || fe_wt_wline.burst != b.index || fe_wt_wline.wlast != op.last
             || fe_wt_wline.full != (&op.mask)) begin
-          fail($sformatf("wline of burst %0d op at beat %0d differs (full %0d expected %0d)", b.number,
-                         op.first_beat, fe_wt_wline.full, &op.mask));
+          fail($sformatf(
+               "wline of burst %0d op at beat %0d differs (full %0d expected %0d)",
+               b.number,
+               op.first_beat,
+               fe_wt_wline.full,
+               &op.mask
+               ));
         end
         for (int unsigned n = op.first_beat; n < op.first_beat + op.beats; n++) begin
           if (b.beat_cycle[n] < 0 || b.beat_cycle[n] >= cycle) begin
@@ -774,8 +798,11 @@ module tb_frontend;
           end
         end
         if (fe_cu_err[1].valid != (op.has_tag && (|op.poison))) begin
-          fail($sformatf("device poison event %0d, expected %0d", fe_cu_err[1].valid,
-                         op.has_tag && (|op.poison)));
+          fail($sformatf(
+               "device poison event %0d, expected %0d",
+               fe_cu_err[1].valid,
+               op.has_tag && (|op.poison)
+               ));
         end else if (fe_cu_err[1].valid) begin
           poison_seen++;
           if (fe_cu_err[1].stream != b.stream || fe_cu_err[1].tag != mkc_idx_t'(op.tag)) begin
@@ -827,14 +854,29 @@ module tb_frontend;
             || fe_all_rd_alloc.last != op.last || fe_all_rd_alloc.first_row != op.first_row
             || 32'(fe_all_rd_alloc.beats_first) != op.beats_first
             || 32'(fe_all_rd_alloc.beats_second) != op.beats_second) begin
-          fail($sformatf("read op %0d of burst %0d: line %h row %0d beats %0d+%0d last %0d, expected line %h row %0d beats %0d+%0d last %0d",
-                         b.ops_issued, b.number, fe_all_rd_alloc.line_addr, fe_all_rd_alloc.first_row,
-                         fe_all_rd_alloc.beats_first, fe_all_rd_alloc.beats_second, fe_all_rd_alloc.last,
-                         op.line, op.first_row, op.beats_first, op.beats_second, op.last));
+          fail($sformatf(
+               "read op %0d of burst %0d: line %h row %0d beats %0d+%0d last %0d, expected line %h row %0d beats %0d+%0d last %0d",
+               b.ops_issued,
+               b.number,
+               fe_all_rd_alloc.line_addr,
+               fe_all_rd_alloc.first_row,
+               fe_all_rd_alloc.beats_first,
+               fe_all_rd_alloc.beats_second,
+               fe_all_rd_alloc.last,
+               op.line,
+               op.first_row,
+               op.beats_first,
+               op.beats_second,
+               op.last
+               ));
         end
         if (fe_all_rd_alloc.has_tag != !untagged) begin
-          fail($sformatf("read op of burst %0d has_tag %0d, expected %0d", b.number,
-                         fe_all_rd_alloc.has_tag, !untagged));
+          fail($sformatf(
+               "read op of burst %0d has_tag %0d, expected %0d",
+               b.number,
+               fe_all_rd_alloc.has_tag,
+               !untagged
+               ));
         end
         if (fe_all_rd_alloc.has_tag) begin
           if (!rt_fe_tag_free_valid || fe_all_rd_alloc.tag != rt_fe_tag_free_idx
@@ -904,7 +946,8 @@ module tb_frontend;
       if (32'(wr_split[i].stream) < NUM_STREAMS) busy_expect[wr_split[i].stream] = 1'b1;
     end
     foreach (wline_wait[i]) begin
-      if (32'(wline_wait[i].parent.stream) < NUM_STREAMS) busy_expect[wline_wait[i].parent.stream] = 1'b1;
+      if (32'(wline_wait[i].parent.stream) < NUM_STREAMS)
+        busy_expect[wline_wait[i].parent.stream] = 1'b1;
     end
     foreach (rd_waiting[i]) begin
       if (32'(rd_waiting[i].stream) < NUM_STREAMS) busy_expect[rd_waiting[i].stream] = 1'b1;
@@ -923,7 +966,7 @@ module tb_frontend;
     bit              sec;
     op = read.op;
     for (int unsigned i = 0; i < STRB_W; i++) begin
-      mask[i] = op.mask[read.row * STRB_W + i];
+      mask[i] = op.mask[read.row*STRB_W+i];
     end
     for (int unsigned k = 0; k < POISON_W; k++) begin
       poison[k]  = op.poison[read.row * POISON_W + k];
@@ -943,13 +986,28 @@ module tb_frontend;
       return;
     end
     if (fe_fp_wbuf_mask_q != mask || fe_fp_wbuf_poison_q != poison || fe_fp_wbuf_ded_q != ded) begin
-      fail($sformatf("tag %0d row %0d: mask %h poison %h ded %h, expected %h %h %h", read.tag, read.row,
-                     fe_fp_wbuf_mask_q, fe_fp_wbuf_poison_q, fe_fp_wbuf_ded_q, mask, poison, ded));
+      fail($sformatf(
+           "tag %0d row %0d: mask %h poison %h ded %h, expected %h %h %h",
+           read.tag,
+           read.row,
+           fe_fp_wbuf_mask_q,
+           fe_fp_wbuf_poison_q,
+           fe_fp_wbuf_ded_q,
+           mask,
+           poison,
+           ded
+           ));
     end
     for (int unsigned i = 0; i < STRB_W; i++) begin
-      if (mask[i] && !ded[i/8] && fe_fp_wbuf_data_q[8*i+:8] !== op.bytes[read.row * STRB_W + i]) begin
-        fail($sformatf("tag %0d row %0d byte %0d: %h, expected %h", read.tag, read.row, i,
-                       fe_fp_wbuf_data_q[8*i+:8], op.bytes[read.row * STRB_W + i]));
+      if (mask[i] && !ded[i/8] && fe_fp_wbuf_data_q[8*i+:8] !== op.bytes[read.row*STRB_W+i]) begin
+        fail($sformatf(
+             "tag %0d row %0d byte %0d: %h, expected %h",
+             read.tag,
+             read.row,
+             i,
+             fe_fp_wbuf_data_q[8*i+:8],
+             op.bytes[read.row*STRB_W+i]
+             ));
         break;
       end
     end
@@ -1103,8 +1161,11 @@ module tb_frontend;
     // oe releases in any order, sometimes with err
     if (rd_waiting.size() > 0 && chance(release_rate)) begin
       index = random_offers ? int'(rnd(0, rd_waiting.size() - 1)) : 0;
-      oe_fe_rburst_release <= '{valid: 1'b1, burst: mkc_idx_t'(rd_waiting[index].index),
-                                err: (random_offers && chance(5))};
+      oe_fe_rburst_release <= '{
+          valid: 1'b1,
+          burst: mkc_idx_t'(rd_waiting[index].index),
+          err: (random_offers && chance(5))
+      };
     end else begin
       oe_fe_rburst_release <= '0;
     end
@@ -1114,7 +1175,8 @@ module tb_frontend;
       if (state_rate == 0) begin
         cu_all_stream_state[s] <= STREAM_NORMAL;
       end else if (chance(state_rate)) begin
-        cu_all_stream_state[s] <= chance(70) ? STREAM_NORMAL : chance(50) ? STREAM_CONTAINED : STREAM_DRAINING;
+        cu_all_stream_state[s] <= chance(70) ? STREAM_NORMAL :
+            chance(50) ? STREAM_CONTAINED : STREAM_DRAINING;
       end
       if (chance(5)) begin
         rg_fe_b_late[s] <= ~rg_fe_b_late[s];
@@ -1264,9 +1326,20 @@ module tb_frontend;
     while (!all_done()) begin
       @(posedge clk);
       if (cycle - last_progress > limit) begin
-        fail($sformatf("%s: no progress for %0d cycles (aw %0d/%0d w %0d ar %0d/%0d split %0d wline %0d rd wait %0d rd split %0d)",
-                       phase, limit, aw_index, wr_bursts.size(), w_burst, ar_index, rd_bursts.size(),
-                       wr_split.size(), wline_wait.size(), rd_waiting.size(), rd_split.size()));
+        fail($sformatf(
+             "%s: no progress for %0d cycles (aw %0d/%0d w %0d ar %0d/%0d split %0d wline %0d rd wait %0d rd split %0d)",
+             phase,
+             limit,
+             aw_index,
+             wr_bursts.size(),
+             w_burst,
+             ar_index,
+             rd_bursts.size(),
+             wr_split.size(),
+             wline_wait.size(),
+             rd_waiting.size(),
+             rd_split.size()
+             ));
         $display("TEST FAILED (%0d errors)", errors);
         $finish;
       end
@@ -1382,12 +1455,16 @@ module tb_frontend;
         end
       end
     end
-    $display("RESULT injection_hook flips %0d reads %0d sec %0d ded %0d", hook_seen, hook_reads, hook_sec,
-             hook_ded);
+    $display("RESULT injection_hook flips %0d reads %0d sec %0d ded %0d", hook_seen, hook_reads,
+             hook_sec, hook_ded);
     if (hook_seen != 4 * ROWS || hook_reads != 4 * ROWS || hook_armed.size() != 0
         || hook_landed.size() != 0) begin
-      fail($sformatf("injection hook: %0d flips applied and %0d read back, expected %0d", hook_seen,
-                     hook_reads, 4 * ROWS));
+      fail($sformatf(
+           "injection hook: %0d flips applied and %0d read back, expected %0d",
+           hook_seen,
+           hook_reads,
+           4 * ROWS
+           ));
     end
     if (hook_sec == 0 || hook_ded == 0) begin
       fail("injection hook: no single-bit or no double-bit error seen in a strobed chunk");
@@ -1414,9 +1491,10 @@ module tb_frontend;
     end
 
     $display("RESULT aborts_at_accept %0d aborts_at_issue %0d", abort_at_accept, abort_at_issue);
-    $display("RESULT wr_ops %0d/%0d rd_ops %0d/%0d (tagged/untagged) rows_read %0d sec %0d ded %0d poison %0d range %0d",
-             tagged_wr, untagged_wr, tagged_rd, untagged_rd, rows_read, sec_seen, ded_seen, poison_seen,
-             range_seen);
+    $display(
+        "RESULT wr_ops %0d/%0d rd_ops %0d/%0d (tagged/untagged) rows_read %0d sec %0d ded %0d poison %0d range %0d",
+        tagged_wr, untagged_wr, tagged_rd, untagged_rd, rows_read, sec_seen, ded_seen, poison_seen,
+        range_seen);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin

@@ -241,14 +241,28 @@ package mkc_oe_tb_pkg;
     function void check_blocked(tag_vec_t wr_blocked, tag_vec_t rd_blocked, int cycle);
       for (int t = 0; t < num_wr; t++) begin
         if (wr_by_tag[t] != null && wr_blocked[t] == is_head(t, wr_by_tag[t].line)) begin
-          error($sformatf("cycle %0d write %0d blocked=%0b, expected %0b", cycle, t,
-                          wr_blocked[t], !is_head(t, wr_by_tag[t].line)));
+          error($sformatf(
+                "cycle %0d write %0d blocked=%0b, expected %0b",
+                cycle,
+                t,
+                wr_blocked[t],
+                !is_head(
+                    t, wr_by_tag[t].line
+                )
+                ));
         end
       end
       for (int t = 0; t < num_rd; t++) begin
         if (rd_by_tag[t] != null && rd_blocked[t] == is_head(num_wr + t, rd_by_tag[t].line)) begin
-          error($sformatf("cycle %0d read %0d blocked=%0b, expected %0b", cycle, t,
-                          rd_blocked[t], !is_head(num_wr + t, rd_by_tag[t].line)));
+          error($sformatf(
+                "cycle %0d read %0d blocked=%0b, expected %0b",
+                cycle,
+                t,
+                rd_blocked[t],
+                !is_head(
+                    num_wr + t, rd_by_tag[t].line
+                )
+                ));
         end
       end
     endfunction
@@ -293,8 +307,13 @@ package mkc_oe_tb_pkg;
         f = failures[w.stream][k];
         if (f.write.uid < w.uid && f.fail_cycle < pick_cycle) begin
           if (f.broadcast_cycle < 0 || w.alloc_cycle <= f.broadcast_cycle) begin
-            error($sformatf("write %0d (uid %0d) committed after older write uid %0d failed in cycle %0d",
-                            w.tag, w.uid, f.write.uid, f.fail_cycle));
+            error($sformatf(
+                  "write %0d (uid %0d) committed after older write uid %0d failed in cycle %0d",
+                  w.tag,
+                  w.uid,
+                  f.write.uid,
+                  f.fail_cycle
+                  ));
           end
         end
       end
@@ -324,13 +343,15 @@ package mkc_oe_tb_pkg;
       if (!b.settled) error($sformatf("read burst %0d released in its acceptance cycle", index));
       found = id_pending[b.id].find_first_index(x) with (x == b);
       if (found.size() == 0 || found[0] != 0) begin
-        error($sformatf("read burst %0d (ID %0h) released ahead of an older burst of its ID", index, b.id));
+        error($sformatf(
+              "read burst %0d (ID %0h) released ahead of an older burst of its ID", index, b.id));
       end
       if (found.size() > 0) id_pending[b.id].delete(found[0]);
       if (id_pending[b.id].size() == 0) id_pending.delete(b.id);
       if ((b.relaxed || b.err) && b.fenced) begin
         if (err != b.err) begin
-          error($sformatf("unfenced read burst %0d released from the fence path with err=%0b", index, err));
+          error($sformatf(
+                "unfenced read burst %0d released from the fence path with err=%0b", index, err));
         end
         return;
       end
@@ -340,27 +361,32 @@ package mkc_oe_tb_pkg;
         end else begin
           void'(relaxed_order.pop_front());
         end
-        if (err != b.err) error($sformatf("relaxed read burst %0d released with err=%0b", index, err));
+        if (err != b.err)
+          error($sformatf("relaxed read burst %0d released with err=%0b", index, err));
         return;
       end
       expect_err = broadcast_between(b.stream, b.accept_cycle, pick_cycle);
       if (err != expect_err) begin
-        error($sformatf("strict read burst %0d released with err=%0b, expected %0b", index, err,
-                        expect_err));
+        error($sformatf(
+              "strict read burst %0d released with err=%0b, expected %0b", index, err, expect_err));
       end
       if (err) return;
       foreach (b.earlier[k]) begin
         oe_wburst wb;
         wb = b.earlier[k];
         if (!wb.fully_split()) begin
-          error($sformatf("read burst %0d released before write burst uid %0d was split", index,
-                          wb.uid));
+          error($sformatf(
+                "read burst %0d released before write burst uid %0d was split", index, wb.uid));
         end
         foreach (wb.ops[m]) begin
           if (!wb.ops[m].ok_seen && !wb.ops[m].retired
               && !(wb.ops[m].dead_cycle >= 0 && wb.ops[m].dead_cycle <= pick_cycle)) begin
-            error($sformatf("read burst %0d released before write tag %0d (uid %0d) completed",
-                            index, wb.ops[m].tag, wb.ops[m].uid));
+            error($sformatf(
+                  "read burst %0d released before write tag %0d (uid %0d) completed",
+                  index,
+                  wb.ops[m].tag,
+                  wb.ops[m].uid
+                  ));
           end
         end
       end

@@ -307,7 +307,7 @@ module tb_order_engine
     return -1;
   endfunction
 
-  int fail_cycles[int][$];    // failure cycles per stream, for directed checks
+  int fail_cycles[int][$];  // failure cycles per stream, for directed checks
 
   function automatic bit failed_between(int stream, int first, int last);
     if (!fail_cycles.exists(stream)) return 0;
@@ -353,7 +353,9 @@ module tb_order_engine
     int ids[$];
     foreach (id_order[id]) ids.push_back(id);
     foreach (ids[k]) begin
-      while (id_order[ids[k]].size() > 0 && r_finished(id_order[ids[k]][0])) begin
+      while (id_order[ids[k]].size() > 0 && r_finished(
+          id_order[ids[k]][0]
+      )) begin
         void'(id_order[ids[k]].pop_front());
       end
       if (id_order[ids[k]].size() == 0) id_order.delete(ids[k]);
@@ -400,7 +402,9 @@ module tb_order_engine
 
     // containment: one broadcast per cycle, registered after the failure
     if (fail_q.size() > 0 && fail_q[0].fail_cycle + bcast_min <= cycle
-        && (cycle - fail_q[0].fail_cycle >= bcast_max || urand(3) == 0)) begin
+        && (cycle - fail_q[0].fail_cycle >= bcast_max || urand(
+            3
+        ) == 0)) begin
       oe_failure f;
       int        s;
       f                 = fail_q.pop_front();
@@ -440,8 +444,9 @@ module tb_order_engine
         w.done     = 1;
         w_cmp_ok[t] = ok;
         if (!ok && !w.failed) new_failure(t);
-      end else if (!w.failed && !w.aborted
-                   && (w.fail_request || (p_fail_wait > 0 && urand(100000) < p_fail_wait))) begin
+      end else if (!w.failed && !w.aborted && (w.fail_request || (p_fail_wait > 0 && urand(
+              100000
+          ) < p_fail_wait))) begin
         new_failure(t);
       end
     end
@@ -499,7 +504,7 @@ module tb_order_engine
         for (int k = 0; k < lines; k++) b.lines.push_back(pick_line());
       end
       if (b != null) begin
-        b.err          |= stream_closed(b.stream);
+        b.err |= stream_closed(b.stream);
         b.accept_cycle  = cycle;
         wba.valid       = 1'b1;
         wba.burst       = mkc_idx_t'(b.uid % NW);
@@ -564,8 +569,11 @@ module tb_order_engine
       end
       if (b != null) begin
         // a read accepted in the broadcast cycle may still see the stream open
-        b.err          |= stream_closed(b.stream)
-                          && !(bcast_now != null && bcast_now.stream == b.stream && urand(2) == 0);
+        b.err |= stream_closed(
+            b.stream
+        ) && !(bcast_now != null && bcast_now.stream == b.stream && urand(
+            2
+        ) == 0);
         b.index         = free_rburst_index();
         b.accept_cycle  = cycle;
         rba.valid       = 1'b1;
@@ -679,14 +687,15 @@ module tb_order_engine
         fail($sformatf("acknowledge of free write tag %0d", ack_tag));
       end else begin
         if (!last_credit) fail($sformatf("write %0d picked without a response credit", ack_tag));
-        if (last_hold[acked.stream]) fail($sformatf("write %0d picked while stream %0d held",
-                                                    ack_tag, acked.stream));
+        if (last_hold[acked.stream])
+          fail($sformatf("write %0d picked while stream %0d held", ack_tag, acked.stream));
         if (ack.commit) begin
-          if (!last_cmp_ok[ack_tag]) fail($sformatf("write %0d committed without an OK completion",
-                                                    ack_tag));
+          if (!last_cmp_ok[ack_tag])
+            fail($sformatf("write %0d committed without an OK completion", ack_tag));
           if (!acked.relaxed && !model.next_in_stream(acked, -1, cycle - 1)) begin
-            fail($sformatf("strict write %0d (uid %0d) committed ahead of an older write", ack_tag,
-                           acked.uid));
+            fail($sformatf(
+                 "strict write %0d (uid %0d) committed ahead of an older write", ack_tag, acked.uid
+                 ));
           end
           model.check_commit_failures(acked, cycle - 1);
           acked.ack_cycle = cycle;
@@ -713,10 +722,12 @@ module tb_order_engine
       if (b != null) begin
         rel_stream = b.stream;
         if (!b.relaxed && !b.err && !rel.err && last_hold[b.stream]) begin
-          fail($sformatf("strict read burst %0d released while stream %0d held", b.index, b.stream));
+          fail($sformatf("strict read burst %0d released while stream %0d held", b.index, b.stream
+               ));
         end
         if (rel.err && !b.relaxed && !b.err) begin
-          foreach (b.earlier[k]) foreach (b.earlier[k].ops[m]) begin
+          foreach (b.earlier[k])
+          foreach (b.earlier[k].ops[m]) begin
             if (b.earlier[k].ops[m].failed) cov_fence_err_release++;
           end
         end
@@ -735,7 +746,8 @@ module tb_order_engine
       low  = model.strict_waiting(s);
       high = low || (rel_stream == s)
           || (rburst_now != null && rburst_now.stream == s && !rburst_now.relaxed && !rburst_now.err);
-      if (low && !oe_cu_stream_busy[s]) fail($sformatf("stream %0d not busy with a strict read waiting", s));
+      if (low && !oe_cu_stream_busy[s])
+        fail($sformatf("stream %0d not busy with a strict read waiting", s));
       if (oe_cu_stream_busy[s] && !high) fail($sformatf("stream %0d busy with nothing waiting", s));
     end
 
@@ -748,7 +760,8 @@ module tb_order_engine
         starve[t] = 0;
         continue;
       end
-      eligible = drv_abort_ack[t] || (drv_cmp_ok[t] && (w.relaxed || model.next_in_stream(w, ack_tag, cycle)));
+      eligible = drv_abort_ack[t] ||
+          (drv_cmp_ok[t] && (w.relaxed || model.next_in_stream(w, ack_tag, cycle)));
       if (!eligible) begin
         starve[t] = 0;
       end else if (drv_credit && !drv_hold[w.stream]) begin
@@ -878,7 +891,9 @@ module tb_order_engine
       oe_write w;
       w = w_obj[t];
       if (w != null && !w.sent && !w.aborted && cycle >= w_data_cycle[t] && !oe_wt_blocked[t]
-          && urand(100) < p_send) begin
+          && urand(
+              100
+          ) < p_send) begin
         w.sent         = 1;
         w_cmp_cycle[t] = cycle + urange(lat_min, lat_max);
       end
@@ -907,7 +922,7 @@ module tb_order_engine
   endtask
 
   // RESET
-  int reset_cycles;     // cycles left in a reset asserted by the test
+  int reset_cycles;  // cycles left in a reset asserted by the test
 
   function automatic void quiet_inputs();
     fe_all_wburst_alloc = '0;
@@ -1005,9 +1020,15 @@ module tb_order_engine
     start = cycle;
     while (!idle() && cycle - start < limit) step();
     if (!idle()) begin
-      fail($sformatf("%s: not idle after %0d cycles (writes %0d, reads %0d, read bursts %0d, failures %0d)",
-                     what, limit, model.live_writes(), model.live_reads(),
-                     model.pending_reads.num(), fail_q.size()));
+      fail($sformatf(
+           "%s: not idle after %0d cycles (writes %0d, reads %0d, read bursts %0d, failures %0d)",
+           what,
+           limit,
+           model.live_writes(),
+           model.live_reads(),
+           model.pending_reads.num(),
+           fail_q.size()
+           ));
     end
     for (int s = 0; s < MAX_STREAMS; s++) contained[s] = 0;
   endtask
@@ -1030,7 +1051,8 @@ module tb_order_engine
     int start;
     start = cycle;
     while (b.ops.size() < b.lines.size() && cycle - start < limit) step();
-    if (b.ops.size() < b.lines.size()) fail($sformatf("write burst uid %0d never allocated", b.uid));
+    if (b.ops.size() < b.lines.size())
+      fail($sformatf("write burst uid %0d never allocated", b.uid));
   endtask
 
   function automatic void announce(string name);
@@ -1070,11 +1092,12 @@ module tb_order_engine
       if (first >= 0 && cycle - first > 4 * NW) break;
     end
     rate = (count > 0) ? real'(count) / real'(last - first + 1) : 0.0;
-    $display("RESULT oe_commit_rate_one_stream %0.3f lines/cycle (%0d commits in %0d cycles)", rate,
-             count, last - first + 1);
+    $display("RESULT oe_commit_rate_one_stream %0.3f lines/cycle (%0d commits in %0d cycles)",
+             rate, count, last - first + 1);
     if (count != NW || last - first + 1 != NW) begin
-      fail($sformatf("commit rate: %0d commits in %0d cycles, expected one per cycle", count,
-                     last - first + 1));
+      fail($sformatf(
+           "commit rate: %0d commits in %0d cycles, expected one per cycle", count, last - first + 1
+           ));
     end
     wait_idle("rate burst");
   endtask
@@ -1097,8 +1120,9 @@ module tb_order_engine
     start_count = commits_total;
     step(window);
     rate = real'(commits_total - start_count) / real'(window);
-    $display("RESULT oe_commit_rate_streaming %0.3f lines/cycle (one stream, completion latency %0d to %0d)",
-             rate, lat_min, lat_max);
+    $display(
+        "RESULT oe_commit_rate_streaming %0.3f lines/cycle (one stream, completion latency %0d to %0d)",
+        rate, lat_min, lat_max);
     gen_enable = 0;
     wait_idle("rate stream");
   endtask
@@ -1130,7 +1154,8 @@ module tb_order_engine
       wait_allocated(c);
       if (c.ops.size() < c.lines.size()) return;
       wait_idle("allocation at retire");
-      if (!b.ops[0].committed || !c.ops[0].committed) fail("writes after the retire did not commit");
+      if (!b.ops[0].committed || !c.ops[0].committed)
+        fail("writes after the retire did not commit");
     end
   endtask
 
@@ -1201,7 +1226,8 @@ module tb_order_engine
       w.ops[0].hold_completion  = 0;
       r = dir_ar(5 % NS, 1'b0, {pick_line()});
       wait_idle("snapshot at completion");
-      if (!r.released || r.release_err) fail("strict read after a completing write not released cleanly");
+      if (!r.released || r.release_err)
+        fail("strict read after a completing write not released cleanly");
     end
   endtask
 
@@ -1289,7 +1315,8 @@ module tb_order_engine
       credit_force = 1;
       wait_idle("error keeps fence");
       if (y.ops[0].committed) fail("relaxed write committed after an older failure");
-      if (!r.released || !r.release_err) fail("fenced read not released with err after the failure");
+      if (!r.released || !r.release_err)
+        fail("fenced read not released with err after the failure");
       if (r.released && r.release_cycle <= fail_cycle + bcast_min) begin
         fail("fenced read released before the abort broadcast");
       end
@@ -1341,23 +1368,30 @@ module tb_order_engine
         credit_force = 1;
         wait_idle("failure gap");
         record = null;
-        foreach (model.failures[10 % NS][k]) begin
-          if (model.failures[10 % NS][k].write == f.ops[0]) record = model.failures[10 % NS][k];
+        foreach (model.failures[10%NS][k]) begin
+          if (model.failures[10%NS][k].write == f.ops[0]) record = model.failures[10%NS][k];
         end
         if (record == null || record.fail_cycle != fail_cycle) begin
           fail($sformatf("failure gap: write F did not fail in cycle %0d", fail_cycle));
           continue;
         end
         if (f.ops[0].committed || f.ops[0].ack_cycle <= record.broadcast_cycle + 1) begin
-          fail($sformatf("failure gap: F acknowledged in cycle %0d, broadcast in cycle %0d",
-                         f.ops[0].ack_cycle, record.broadcast_cycle));
+          fail($sformatf(
+               "failure gap: F acknowledged in cycle %0d, broadcast in cycle %0d",
+               f.ops[0].ack_cycle,
+               record.broadcast_cycle
+               ));
         end
         if (y != null && y.ops[0].committed && y.ops[0].ack_cycle > fail_cycle + 1) begin
-          fail($sformatf("failure gap: relaxed Y committed in cycle %0d after F failed in cycle %0d",
-                         y.ops[0].ack_cycle, fail_cycle));
+          fail($sformatf(
+               "failure gap: relaxed Y committed in cycle %0d after F failed in cycle %0d",
+               y.ops[0].ack_cycle,
+               fail_cycle
+               ));
         end
         if (st != null && st.ops[0].committed) begin
-          fail($sformatf("failure gap: strict S committed after F failed in cycle %0d", fail_cycle));
+          fail($sformatf("failure gap: strict S committed after F failed in cycle %0d", fail_cycle
+               ));
         end
         $display("  variant %0d offset %0d: Y %0s, S %0s", variant, offset,
                  (y == null) ? "none" : (y.ops[0].committed ? "committed" : "aborted"),
@@ -1417,8 +1451,8 @@ module tb_order_engine
       wait_idle("second failure in a stream");
       for (int k = 0; k < 3; k++) begin
         record[k] = null;
-        foreach (model.failures[11 % NS][m]) begin
-          if (model.failures[11 % NS][m].write == w[k]) record[k] = model.failures[11 % NS][m];
+        foreach (model.failures[11%NS][m]) begin
+          if (model.failures[11%NS][m].write == w[k]) record[k] = model.failures[11%NS][m];
         end
       end
       if (record[2] == null || record[2].fail_cycle != start || record[0] == null
@@ -1429,12 +1463,18 @@ module tb_order_engine
       if (w[1].committed) fail($sformatf("second failure: W1 (relaxed %0b) committed", w1_relaxed));
       if (w[0].committed || w[2].committed) fail("second failure: a failed write committed");
       if (w[0].ack_cycle <= record[0].broadcast_cycle + 1) begin
-        fail($sformatf("second failure: W0 acknowledged in cycle %0d, its broadcast in cycle %0d",
-                       w[0].ack_cycle, record[0].broadcast_cycle));
+        fail($sformatf(
+             "second failure: W0 acknowledged in cycle %0d, its broadcast in cycle %0d",
+             w[0].ack_cycle,
+             record[0].broadcast_cycle
+             ));
       end
       if (w[1].ack_cycle <= record[0].broadcast_cycle + 1) begin
-        fail($sformatf("second failure: W1 acknowledged in cycle %0d, W0's broadcast in cycle %0d",
-                       w[1].ack_cycle, record[0].broadcast_cycle));
+        fail($sformatf(
+             "second failure: W1 acknowledged in cycle %0d, W0's broadcast in cycle %0d",
+             w[1].ack_cycle,
+             record[0].broadcast_cycle
+             ));
       end
     end
   endtask
@@ -1482,43 +1522,118 @@ module tb_order_engine
     bcast_max     = 12;
     case (name)
       "broad": begin
-        p_aw = 45; p_ar = 45; p_split = 90; p_rsplit = 90; p_send = 70;
-        p_relaxed = 20; p_accept_err = 2; p_cmp_err = 4; p_fail_wait = 20;
-        p_credit = 90; active_streams = 8; line_pool = 4096;
-        lat_min = 2; lat_max = 40; rd_lat_min = 2; rd_lat_max = 30; data_max = 8;
+        p_aw = 45;
+        p_ar = 45;
+        p_split = 90;
+        p_rsplit = 90;
+        p_send = 70;
+        p_relaxed = 20;
+        p_accept_err = 2;
+        p_cmp_err = 4;
+        p_fail_wait = 20;
+        p_credit = 90;
+        active_streams = 8;
+        line_pool = 4096;
+        lat_min = 2;
+        lat_max = 40;
+        rd_lat_min = 2;
+        rd_lat_max = 30;
+        data_max = 8;
         id_pool = 8;
       end
       "hazard": begin
-        p_aw = 40; p_ar = 50; p_split = 80; p_rsplit = 80; p_send = 50;
-        p_relaxed = 30; p_accept_err = 2; p_cmp_err = 8; p_fail_wait = 20;
-        p_credit = 80; active_streams = 3; line_pool = 8;
-        lat_min = 1; lat_max = 20; rd_lat_min = 1; rd_lat_max = 20; data_max = 4;
+        p_aw = 40;
+        p_ar = 50;
+        p_split = 80;
+        p_rsplit = 80;
+        p_send = 50;
+        p_relaxed = 30;
+        p_accept_err = 2;
+        p_cmp_err = 8;
+        p_fail_wait = 20;
+        p_credit = 80;
+        active_streams = 3;
+        line_pool = 8;
+        lat_min = 1;
+        lat_max = 20;
+        rd_lat_min = 1;
+        rd_lat_max = 20;
+        data_max = 4;
         id_pool = 4;
       end
       "errors": begin
-        p_aw = 50; p_ar = 30; p_split = 90; p_rsplit = 90; p_send = 80;
-        p_relaxed = 25; p_accept_err = 5; p_cmp_err = 40; p_fail_wait = 200;
-        p_credit = 70; active_streams = 4; line_pool = 64;
-        lat_min = 2; lat_max = 30; rd_lat_min = 2; rd_lat_max = 20; data_max = 6;
-        reenable_min = 5; reenable_max = 60; id_pool = 4;
+        p_aw = 50;
+        p_ar = 30;
+        p_split = 90;
+        p_rsplit = 90;
+        p_send = 80;
+        p_relaxed = 25;
+        p_accept_err = 5;
+        p_cmp_err = 40;
+        p_fail_wait = 200;
+        p_credit = 70;
+        active_streams = 4;
+        line_pool = 64;
+        lat_min = 2;
+        lat_max = 30;
+        rd_lat_min = 2;
+        rd_lat_max = 20;
+        data_max = 6;
+        reenable_min = 5;
+        reenable_max = 60;
+        id_pool = 4;
       end
       "fences": begin
-        p_aw = 30; p_ar = 70; p_split = 100; p_rsplit = 100; p_send = 100;
-        p_relaxed = 5; p_accept_err = 0; p_cmp_err = 2; p_fail_wait = 10;
-        p_credit = 95; active_streams = 2; line_pool = 0;
-        lat_min = 40; lat_max = 160; rd_lat_min = 2; rd_lat_max = 10; data_max = 2;
+        p_aw = 30;
+        p_ar = 70;
+        p_split = 100;
+        p_rsplit = 100;
+        p_send = 100;
+        p_relaxed = 5;
+        p_accept_err = 0;
+        p_cmp_err = 2;
+        p_fail_wait = 10;
+        p_credit = 95;
+        active_streams = 2;
+        line_pool = 0;
+        lat_min = 40;
+        lat_max = 160;
+        rd_lat_min = 2;
+        rd_lat_max = 10;
+        data_max = 2;
         id_pool = 2;
       end
       "ids": begin
-        p_aw = 30; p_ar = 70; p_split = 100; p_rsplit = 100; p_send = 100;
-        p_relaxed = 40; p_accept_err = 3; p_cmp_err = 2; p_fail_wait = 10;
-        p_credit = 95; active_streams = 3; line_pool = 0; max_lines = 12;
-        lat_min = 20; lat_max = 120; rd_lat_min = 2; rd_lat_max = 10; data_max = 2;
+        p_aw = 30;
+        p_ar = 70;
+        p_split = 100;
+        p_rsplit = 100;
+        p_send = 100;
+        p_relaxed = 40;
+        p_accept_err = 3;
+        p_cmp_err = 2;
+        p_fail_wait = 10;
+        p_credit = 95;
+        active_streams = 3;
+        line_pool = 0;
+        max_lines = 12;
+        lat_min = 20;
+        lat_max = 120;
+        rd_lat_min = 2;
+        rd_lat_max = 10;
+        data_max = 2;
         id_pool = 2;
       end
       default: begin
-        p_aw = 60; p_ar = 60; p_split = 100; p_rsplit = 100; p_send = 100;
-        p_relaxed = 10; p_credit = 100; active_streams = 1; line_pool = 32;
+        p_aw = 60;
+        p_ar = 60;
+        p_split = 100;
+        p_rsplit = 100;
+        p_send = 100;
+        p_relaxed = 10;
+        p_credit = 100;
+        active_streams = 1;
+        line_pool = 32;
       end
     endcase
     line_base += 1_000_000;
@@ -1579,7 +1694,9 @@ module tb_order_engine
       // The traffic can fail w itself or another write of stream 0. A failure of any write of
       // stream 0 while the read still waits marks it, so only then may it leave with err.
       if (w.ops.size() == 0 || !r.released || (w.ops[0].committed == w.ops[0].failed)
-          || (r.release_err && !failed_between(0, r.accept_cycle, r.release_cycle))) begin
+          || (r.release_err && !failed_between(
+              0, r.accept_cycle, r.release_cycle
+          ))) begin
         fail("requests after reset did not complete cleanly");
       end
     end

@@ -12,15 +12,40 @@ module tb_ram;
     void'($urandom(seed));
   end
 
-  mkc_tb_ram_shape #(.WIDTH(576), .DEPTH(64))  u_write_buffer (.clk(clk), .errors_o());
-  mkc_tb_ram_shape #(.WIDTH(576), .DEPTH(96))  u_read_buffer  (.clk(clk), .errors_o());
-  mkc_tb_ram_shape #(.WIDTH(288), .DEPTH(192)) u_narrow       (.clk(clk), .errors_o());
-  mkc_tb_ram_shape #(.WIDTH(576), .DEPTH(8))   u_small        (.clk(clk), .errors_o());
+  mkc_tb_ram_shape #(
+    .WIDTH(576),
+    .DEPTH(64)
+  ) u_write_buffer (
+    .clk(clk),
+    .errors_o()
+  );
+  mkc_tb_ram_shape #(
+    .WIDTH(576),
+    .DEPTH(96)
+  ) u_read_buffer (
+    .clk(clk),
+    .errors_o()
+  );
+  mkc_tb_ram_shape #(
+    .WIDTH(288),
+    .DEPTH(192)
+  ) u_narrow (
+    .clk(clk),
+    .errors_o()
+  );
+  mkc_tb_ram_shape #(
+    .WIDTH(576),
+    .DEPTH(8)
+  ) u_small (
+    .clk(clk),
+    .errors_o()
+  );
 
   initial begin
     #2_000_000;
     errors = u_write_buffer.errors + u_read_buffer.errors + u_narrow.errors + u_small.errors;
-    if (errors == 0 && u_write_buffer.reads > 1000 && u_narrow.reads > 1000) $display("TEST PASSED");
+    if (errors == 0 && u_write_buffer.reads > 1000 && u_narrow.reads > 1000)
+      $display("TEST PASSED");
     else $display("TEST FAILED: %0d mismatches", errors);
     $finish;
   end
@@ -65,7 +90,7 @@ module mkc_tb_ram_shape #(
 
   function automatic logic [WIDTH-1:0] random_word();
     logic [WIDTH-1:0] word;
-    for (int unsigned i = 0; i < WIDTH; i += 32) word[i +: 32] = $urandom;
+    for (int unsigned i = 0; i < WIDTH; i += 32) word[i+:32] = $urandom;
     return word;
   endfunction
 

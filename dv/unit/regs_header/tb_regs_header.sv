@@ -13,21 +13,31 @@ module tb_regs_header
   localparam int ACCESS_RW = 2;
   localparam int ACCESS_WO = 3;
   localparam int REPEAT_ERR_TYPE = 1;
-  localparam int REPEAT_STREAM   = 2;
+  localparam int REPEAT_STREAM = 2;
 
   // HEADER ACCESS
   import "DPI-C" function int hdr_reg_count();
   import "DPI-C" function string hdr_reg_name(input int i);
-  import "DPI-C" function int hdr_reg_offset(input int i, input int index);
+  import "DPI-C" function int hdr_reg_offset(
+    input int i,
+    input int index
+  );
   import "DPI-C" function int hdr_reg_repeat(input int i);
   import "DPI-C" function int hdr_reg_access(input int i);
   import "DPI-C" function int hdr_reg_has_reset(input int i);
   import "DPI-C" function int hdr_reg_reset(input int i);
   import "DPI-C" function int hdr_reg_writable(input int i);
-  import "DPI-C" function int hdr_field(input string reg_name, input string field, output int mask,
-                                        output int shift);
+  import "DPI-C" function int hdr_field(
+    input string reg_name,
+    input string field,
+    output int mask,
+    output int shift
+  );
   import "DPI-C" function int hdr_reg_field_mask(input string reg_name);
-  import "DPI-C" function int hdr_constant(input string name, output int value);
+  import "DPI-C" function int hdr_constant(
+    input string name,
+    output int value
+  );
   import "DPI-C" function int hdr_int_err(input int err_type);
   import "DPI-C" function int hdr_field_get_head0_tag(input int value);
   import "DPI-C" function int hdr_field_prep_timeout(input int value);
@@ -176,7 +186,9 @@ module tb_regs_header
   endfunction
 
   function automatic int repeat_count(int i);
-    case (hdr_reg_repeat(i))
+    case (hdr_reg_repeat(
+        i
+    ))
       REPEAT_ERR_TYPE: return NUM_ERR_TYPES;
       REPEAT_STREAM:   return NUM_STREAMS;
       default:         return 1;
@@ -205,8 +217,15 @@ module tb_regs_header
     read_reg(reg_addr(reg_name, index), rdata, err);
     value = longint'((rdata & mask) >> shift);
     if (err || (value != expected)) begin
-      fail($sformatf("%s[%0d].%s read %0d (err %0d), expected %0d", reg_name, index, field,
-                     value, err, expected));
+      fail($sformatf(
+           "%s[%0d].%s read %0d (err %0d), expected %0d",
+           reg_name,
+           index,
+           field,
+           value,
+           err,
+           expected
+           ));
     end
     if ((rdata & ~hdr_reg_field_mask(reg_name)) != 0) begin
       fail($sformatf("%s[%0d] reserved bits set: 0x%08x", reg_name, index, rdata));
@@ -304,8 +323,10 @@ module tb_regs_header
         end else if (hdr_reg_access(i) == ACCESS_WO && rdata != 0) begin
           fail($sformatf("%s[%0d] write-only read 0x%08x", hdr_reg_name(i), index, rdata));
         end else if (hdr_reg_has_reset(i) != 0 && rdata != 32'(hdr_reg_reset(i))) begin
-          fail($sformatf("%s[%0d] reset 0x%08x, header 0x%08x", hdr_reg_name(i), index, rdata,
-                         hdr_reg_reset(i)));
+          fail(
+              $sformatf(
+              "%s[%0d] reset 0x%08x, header 0x%08x", hdr_reg_name(i), index, rdata, hdr_reg_reset(i)
+              ));
         end
       end
     end
@@ -414,8 +435,8 @@ module tb_regs_header
     #1;
     if (!apb_pready || apb_pslverr) fail($sformatf("%s: write not accepted", what));
     if (rg_cu_cmd != in_access) begin
-      fail($sformatf("%s: command 0x%0x in the access cycle, expected 0x%0x", what, rg_cu_cmd,
-                     in_access));
+      fail($sformatf(
+           "%s: command 0x%0x in the access cycle, expected 0x%0x", what, rg_cu_cmd, in_access));
     end
     @(negedge clk);
     apb_idle();
@@ -555,8 +576,13 @@ module tb_regs_header
     apb_penable = 1'b1;
     #1;
     if (!apb_pready || apb_pslverr || apb_prdata != expected) begin
-      fail($sformatf("access in cycle 1: ready %0d error %0d data 0x%08x, expected 0x%08x",
-                     apb_pready, apb_pslverr, apb_prdata, expected));
+      fail($sformatf(
+           "access in cycle 1: ready %0d error %0d data 0x%08x, expected 0x%08x",
+           apb_pready,
+           apb_pslverr,
+           apb_prdata,
+           expected
+           ));
     end
     @(negedge clk);
     apb_idle();

@@ -29,15 +29,20 @@ module tb_secded;
   task automatic check_case(int unsigned flipped);
     #1;
     case (flipped)
-      0: if (decoded !== data || single || double) begin
-        $display("ERROR clean word %h: decoded %h single %b double %b", data, decoded, single, double);
+      0:
+      if (decoded !== data || single || double) begin
+        $display("ERROR clean word %h: decoded %h single %b double %b", data, decoded, single,
+                 double);
         errors++;
       end
-      1: if (decoded !== data || !single || double) begin
-        $display("ERROR one flip %h of %h: decoded %h single %b double %b", flips, data, decoded, single, double);
+      1:
+      if (decoded !== data || !single || double) begin
+        $display("ERROR one flip %h of %h: decoded %h single %b double %b", flips, data, decoded,
+                 single, double);
         errors++;
       end
-      default: if (!double || single) begin
+      default:
+      if (!double || single) begin
         $display("ERROR two flips %h of %h: single %b double %b", flips, data, single, double);
         errors++;
       end
@@ -72,7 +77,9 @@ module tb_secded;
       data = {$urandom, $urandom};
       if (trial < 4) data = (trial[0]) ? '1 : '0;
       #1;
-      case ($urandom_range(2))
+      case ($urandom_range(
+          2
+      ))
         0: begin
           flips = '0;
           codeword = {check, data};

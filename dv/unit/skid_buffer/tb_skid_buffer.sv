@@ -20,7 +20,7 @@ module tb_skid_buffer;
   always #5 clk = ~clk;
 
   mkc_skid_buffer #(
-    .WIDTH (WIDTH)
+    .WIDTH(WIDTH)
   ) u_dut (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -74,7 +74,10 @@ module tb_skid_buffer;
 
     // the last stretch runs with both sides always ready: one transfer per cycle
     if (errors == 0 && received > 20000 && full_rate >= 9980) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors, %0d received, %0d at full rate", errors, received, full_rate);
+    else
+      $display(
+          "TEST FAILED: %0d errors, %0d received, %0d at full rate", errors, received, full_rate
+      );
     $finish;
   end
 
