@@ -196,5 +196,9 @@ change, in the specification, the home obligations or the RTL.
        fence, which clears only on an OK completion or on D's retire, so the
        read never goes out. A failed write whose completion is lost holds new
        strict writes of the stream the same way through its age column.
-     - R17_FIX
-     - ``fence_drop_after_reenable`` in ``order_engine_*``, R17_TESTS and ``top_reenable_fence_mixed``
+     - A write that failed or was aborted is dead. A dead write holds no
+       commit turn of a later strict write (its age bits stay, so a late
+       failure still aborts writes accepted after a re-enable), a new fence
+       leaves it out, and a fence bit clears when its write dies, in the same
+       cycle that the abort marks every read fenced on it.
+     - ``fence_drop_after_reenable``, ``dead_in_snapshot``, ``dead_in_age_row`` and ``dead_alloc_around_broadcast`` in ``order_engine_*``, the proofs ``formal_mkc_oe_age`` and ``formal_mkc_oe_fence`` of ``make formal``, and ``top_reenable_fence_mixed``

@@ -244,7 +244,7 @@ Requirements and tests
      - ``top_rand_errors_*``
    * - Buffer SECDED, single and double bit errors
      - Injected flips, model responses and counters
-     - ``frontend_*`` (write buffer); read buffer not yet written
+     - ``frontend_*`` and ``top_wbuf_ded_*`` (write buffer); no test injects into the read buffer yet
    * - A failure aborts every younger uncommitted write
      - Failure scoreboard, F+4 rule
      - ``top_rand_errors_*``, ``top_fail_after_completed_*``, ``top_relaxed_fence_*``
@@ -344,7 +344,8 @@ Make targets
    * - ``lint``
      - CI
      - Verilator ``-Wall`` and slang on every configuration, each waiver
-       with its reason
+       with its reason, and ``verible-verilog-format --verify`` on every RTL
+       file
    * - ``test``
      - CI
      - Unit and top-level tests from ``dv/tests.list``
@@ -359,19 +360,24 @@ Make targets
      - outside CI
      - Synthesis and timing of the default configuration
    * - ``coverage``
-     - CI, once every unit runs at the top
+     - not built yet
      - 90% of RTL lines and branches and every cover point above
    * - ``formal``
-     - CI, once every unit runs at the top
-     - SymbiYosys proofs at small sizes of ordering, single ownership of a
-       line, nothing lost or duplicated and bounded progress
+     - outside CI
+     - SymbiYosys proofs at small sizes of the ordering engine (age rows,
+       commit pick, dead writes, fences, line CAM) and of containment's
+       failure hold. Single ownership across both tracker kinds, nothing lost
+       or duplicated and bounded progress are not proved yet
    * - ``mutants``
-     - CI, once each unit's tests pass
+     - CI
      - Thirty one-line RTL faults from a committed table, each run against
-       the test meant to catch it
+       the test that catches it
 
 Status
 ======
 
-No test has been written yet, so nothing above has been run. The table gives
-the plan.
+Every run in ``dv/tests.list`` passes, and ``dv/known_failures.list`` is
+empty. No test injects flips into the read buffer yet, so its single and
+double bit error paths are not exercised. ``make coverage`` does not exist yet, so the cover points above are
+not counted. The README gives the measured figures and the make target of
+each.

@@ -51,118 +51,114 @@ review* and *Protocol models*. Software uses the register header in `rtl/`.
 | NUM_WR_TRACKERS | 64 | 8 to 128 |
 | NUM_RD_TRACKERS | 96 | 8 to 128 |
 | NUM_STREAMS | 32 | 1 to 32 |
-| NUM_SLICES | 8 | 1, 2, 4, 8 |
+| NUM_SLICES | 8 | 2, 4, 8 (1 is allowed and not run) |
+
+The four configurations of `dv/configs.list` (default; 8 trackers of each kind, 1 stream and
+256 bits; 128 of each with 32 streams; 32 and 48 trackers, 4 streams and 256 bits) each run
+the top-level tests.
 
 ## Running
 
 The test command, which CI runs through `.ci/run`:
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every shipped configuration |
+| `make lint` | Verilator `-Wall` and slang on every shipped configuration, and `verible-verilog-format --verify` on every RTL file |
 | `make test` | unit and top-level tests listed in `dv/tests.list`, on fixed seeds |
 | `make elab` | Yosys reads the design through slang and checks for latches, loops and drivers |
+| `make mutants` | the one-line faults of `dv/mutants/table.tsv` (deliberate test bugs), each applied to a copy of the tree and run against the test its row names |
 | `make model` | the rumur protocol models (outside CI) |
 | `make formal` | SymbiYosys proofs on the ordering engine and the failure hold of the containment unit at 4 write and 4 read trackers and 2 streams (outside CI) |
-| `make mutants` | the one-line faults of `dv/mutants/table.tsv`, each applied to a copy of the tree (outside CI) |
 | `make synth` | the default design through Yosys with the ASAP7 libraries, timed at 333 MHz (outside CI) |
 
-`TESTS=<regex> make test` runs a subset. Build products go to `build/`.
-`make mutants MUTANT_ARGS='--units frontend --jobs 2'` runs one unit's mutant rows. A row is found
-by its old text, so edits that move lines do not break it, and `dv/mutants/run.sh --relocate`
-rewrites the line numbers of moved rows in the table.
+`TESTS=<regex> make test` runs a subset, and `MUTANT_ARGS='--units frontend' make mutants`
+one unit's rows. After RTL edits, `dv/mutants/run.sh --relocate` moves the line numbers of
+rows whose text has moved. Build products go to `build/`.
 
 ## Results
 
-Figures from the runs named in the last column. Each figure names the make target that measured it.
+Each figure names the make target that measured it.
 
 | figure | target | measured | measured by |
 |---|---|---|---|
 | strictly ordered full-line writes, one stream, 8 slices, completion 30 to 60 cycles | 0.9 lines per cycle | 0.918, tracker lifetime 70.0 cycles | `make test` (`top_wr_throughput_default`) |
-| the same with 10% of requests retried | 0.75 lines per cycle | 0.763, tracker lifetime 84.5 cycles | `make test` (`top_wr_throughput_retry_default`) |
+| the same with 10% of requests retried | 0.75 lines per cycle | 0.774, tracker lifetime 83.4 cycles | `make test` (`top_wr_throughput_retry_default`) |
 | reads, 16 random IDs, bursts of 1 to 8 lines, latency 60 to 100 | 0.9 lines per cycle | 0.951, slot lifetime 100.5 cycles | `make test` (`top_rd_throughput_default`) |
-| strict reads and writes in one stream at once | 0.66 lines per cycle each way | writes 0.700, reads 0.699, AR to first read request 77 cycles | `make test` (`top_mixed_throughput_default`) |
+| strict reads and writes in one stream at once | 0.66 lines per cycle each way | writes 0.700, reads 0.699, AR to first read request 74 cycles | `make test` (`top_mixed_throughput_default`) |
 | commit rate of the ordering engine with every completion present | 1 line per cycle | 1.000 at 8, 32, 64 and 128 write trackers | `make test` (`order_engine_*`) |
-| failing completion to interrupt | 16 cycles | 4 cycles, worst over every failing completion of the error runs | `make test` (`top_rand_errors_*`, `top_fail_after_completed_*`, `top_relaxed_fence_*`, `top_reenable_reads_*`) |
-| default design at 333 MHz, ASAP7, before placement | no negative slack | worst setup slack -0.128 ns at the slow corner (738 endpoints, all in the ordering engine, worst path from the fabric port's RX decode through the write tracker and containment into the read fence FIFO), worst hold slack -0.002 ns at the fast corner (flops into the register-file macros, before clock tree and hold repair), 432,259 cells, 63,861 um2, 87 minutes on a shared machine (cells per unit in *Mackerel-IOCU design*, section "Area") | `make synth` |
+| failing completion at the fabric port to `irq` | 16 cycles | 4 cycles, worst over every failing completion of 24 runs | `make test` (`RESULT irq_latency_max`) |
+| default design at 333 MHz, ASAP7, before placement | no negative slack | worst setup slack -0.180 ns at the slow corner (984 endpoints, all read timeout deadlines in the containment unit), worst hold slack -0.002 ns at the fast corner (flops into the register-file macros, before clock tree and hold repair), 544,955 cells, 75,943 um2, 78 minutes on a shared machine (cells per unit in *Mackerel-IOCU design*, section "Area") | `make synth` |
 | message model (2 streams, 2 slices, 3 write tags, 1 read tag) | no error, no deadlock | 3,328,046 states, no error | `make model` |
 | commit pipeline cycle model (1 stream, 3 tags, 1 fence entry) | no error, no deadlock | 453,206 states, no error | `make model` |
-| ordering engine: age rows, abort vector, commit pick, no commit after an older failure, fence bits, line CAM; containment: failure hold and abort queue | proved | all pass by k-induction at depth 1 (4 write and 4 read trackers, 2 streams), every cover reached | `make formal` |
+| ordering engine: age rows, abort vector, commit pick, dead writes, no commit after an older failure, fence bits, line CAM; containment: failure hold and abort queue | proved | all six proofs pass by k-induction at depth 1 (4 write and 4 read trackers, 2 streams), every cover reached | `make formal` |
+| one-line RTL faults of the mutant table, each run against its named test | 30, at most 2 waived | 28 killed, 2 waived with reasons (m013, m024) | `make mutants` |
 
 The write throughput tests also print where the cycles of a write tag go, as seen at the
 ports (`RESULT lifetime_*`). A line op starts at the later of its AW handshake and the last
 acknowledge on its tag, and ends when the tag starts its next line op. Averages in cycles from
-`top_wr_throughput_retry_default`, over the writes acknowledged between the 10th and 90th
-percentile:
+`top_wr_throughput_retry_default`:
 
 | segment | unretried writes | retried writes |
 |---|---|---|
-| start to request | 5.6 | 5.8 |
-| request to completion | 47.2 | 68.1 |
-| completion to acknowledge | 30.7 | 12.8 |
+| start to request | 5.7 | 5.6 |
+| request to completion | 47.6 | 67.2 |
+| completion to acknowledge | 29.1 | 12.4 |
 | acknowledge to the next start on the tag | 0.0 | 0.0 |
 
-A retried write spends 4.9 cycles from request to retry, 14.9 from the retry to its credit
-grant, 1.0 from the grant to the resend and 47.2 from the resend to its completion. The
-unretried writes wait most of their 30.7 cycles between completion and acknowledge for older
-retried writes of the stream. The bridge's own pipeline takes 4 cycles from start to request
-(allocation, W data into the buffer and the request pick, as in `top_wr_throughput_default`)
-and 4 from completion to acknowledge. The rest of start to request is the write lane's wait
-behind resends.
+A retried write spends 2.5 cycles from request to retry, 16.0 from the retry to its credit
+grant, 1.0 from the grant to the resend and 47.7 from the resend to its completion. The
+unretried writes wait most of their 29.1 cycles between completion and acknowledge for older
+retried writes of the stream. The bridge's own pipeline takes about 4 cycles from start to
+request and 4 from completion to acknowledge.
 
-The first synthesis run gave -0.293 ns on a chain through five units; registering the timeout compare in the containment unit cut it, and the third run, above, is the best figure so far.
+The synthesis runs so far: -0.293 ns on a chain through five units; -0.134 ns and -0.128 ns
+on the path from a decoded fabric completion through containment's same-cycle failure term
+into the ordering engine; then, with the failure hold taken from flops, the ordering engine
+has +1.014 ns and the worst path (-0.180 ns, in the table) runs from the read tracker state
+through the fabric port's request pick into the first-send arm of the read timeout deadlines.
+That arm is now taken one cycle late, and the design has not been synthesized since.
 
 ## Known issues
 
 Every failing test, missed target and feature not yet built, a line and a reason each. Failing
-runs listed in `dv/known_failures.list` are reported as XFAIL and do not fail `make test`.
+runs listed in `dv/known_failures.list` are reported as XFAIL and do not fail `make test`; the
+list is empty.
 
-Failing tests:
+Missed targets:
 
-- `top_reenable_fence_mixed`: a write dropped by containment while it waits on its line behind a
-  read that never finishes stays in the fence of a strict read accepted after the re-enable, so
-  the read never goes out.
-- `top_rand_drop_mixed`: the reference model does not yet follow the rule for a tracker that
-  times out before its request is sent (*Mackerel-IOCU interface*, section "Timeouts"), so it
-  flags those failures and waits for their acknowledges.
-- `top_rand_errors_default`, `top_rand_errors_late_mixed`: because the stream state is read
-  when a burst leaves the AW input buffer (as for `top_regs_basic_*`), a burst accepted while
-  its stream is contained reaches the fabric after a later re-enable and gets an OKAY B.
-- `top_rand_errors_drop_default`: a write burst accepted before a failure and not yet split is
-  not marked, the stream reads idle while it waits, and after the re-enable its lines commit
-  about 400 cycles after the failure.
-- `top_rand_errors_late_default`, `top_rand_errors_mixed`, `top_rand_errors_drop_large`:
-  `S_STATUS` reads idle while an accepted burst of the stream still waits for its response,
-  for example a read burst 18 cycles after its AR.
-- `top_rand_errors_poison_default`, `top_rand_errors_poison_large`: `EVT_DEV_POISON` events
-  are counted but never written to the log, and `LOG_OVERFLOW` does not count them.
-- `top_rand_errors_range_mixed`: an `ERR_STREAM_RANGE` record of an AR carries fabric tag
-  `NUM_WR_TRACKERS` although its tag valid bit is 0.
-- `top_fail_after_completed_default`, `top_fail_after_completed_mixed`: `irq` falls in the third
-  cycle after an `INT_CLEAR` write, one cycle later than the specification allows. An
-  `INT_MASK` write takes effect in time.
-- `top_wbuf_ded_default`, `top_wbuf_ded_mixed`: the write buffer injection hook is not yet built
-  into the top-level bench, so the partial write with a double-bit error cannot run.
-
-Missed targets (each is the requirements' figure, measured by `make test`):
-
-- `make synth`: worst setup slack -0.128 ns at the slow corner. Every failing
-  endpoint is in the ordering engine, on the path from a decoded fabric completion through the
-  failure hold into the read fence FIFOs. Hold at the fast corner misses by 0.002 ns into the
-  register-file macros, which the clock tree and hold repair of a layout would address.
+- `make synth`: worst setup slack -0.180 ns at the slow corner on the last run, on the path
+  from the request pick into the read timeout deadlines, which has been cut by a register
+  since and not yet re-run. Hold at the fast corner misses by 0.002 ns into the register-file
+  macros, which the clock tree and hold repair of a layout would address.
 
 Not yet built or not yet run:
 
-- The mutant table (`dv/mutants/table.tsv`, 30 deliberate test bugs, 15 in control logic) is
-  drawn but has not been run, and no unit's share is in CI yet. `make formal` runs
-  outside CI and covers only the ordering engine and the containment unit's failure hold. `make coverage` and `make pnr` do not exist yet.
-- An error completion of a write that was already aborted counts as a new failure, so after a
-  re-enable it can contain the stream again and abort writes accepted since.
-- A write that failed and never gets its late completion stays in the age rows and read fences
-  of its stream, so after a re-enable a strict write of the stream holding an OK completion, or
-  a strict read fenced on it, waits on it forever.
-- The RTL has not been run through `verible-verilog-format`.
+- `make coverage` does not exist, so line, branch and cover-point figures are not measured.
+- `make formal` runs outside CI and covers the ordering engine and the containment unit's
+  failure hold. Single ownership of a line across both tracker kinds, nothing lost or
+  duplicated and bounded progress are not proved yet.
+- `make pnr` and the gate-level checks do not exist.
+- No test injects flips into the read buffer, so its single and double bit error paths are
+  not exercised. The write buffer is covered by `top_wbuf_ded_*` and the front-end bench.
+- The two waived mutants (m013, m024) are argued in `dv/mutants/waivers.tsv`, not proved
+  equivalent: an eqy run at the default size did not finish.
+
+Weaknesses found by reasoning or by a probe, not by a failing test:
+
+- An error completion of a write that was already aborted counts as a new failure, as the
+  specification says, so a re-enable before the stream is idle can contain it again.
+- A tracker whose late messages never come is never freed, as the specification allows. Enough
+  lost trackers use up every tag of their kind.
+- The reference model cannot see when an unsent tracker became ready, so it accepts a wide
+  window for unsent timeouts and their counters (for example 4 to 42 write timeouts in
+  `top_rand_errors_late_mixed`), and its upper bound on such a timeout has fired once.
+- No test has two untagged read ops of one burst arriving before the burst is picked for R. A
+  fault in that count survived every random top-level run tried; the read burst table's bound
+  checker would flag it, but no stimulus reaches it.
+- The containment unit grew to about 122,000 cells when log records started to capture their
+  line address at the event (one tracker-address multiplexer per error source), and the fabric
+  port to about 59,000 with the ready-order queues. Both are larger than their function needs.
