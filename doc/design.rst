@@ -875,6 +875,17 @@ before and 43,886 after for the read burst table. These counts come from a
 different mapping than the tables above, so only the difference between before
 and after is a guide to the next run.
 
+A later ``make synth`` run, on the design before those two changes but with
+the 32-entry fence queue, the ready-order request queues, the registered
+failure hold and the log records that capture their line address at the
+event, gave 544,955 cells, 65,340 flops and 75,943 um2. The units grew as
+follows: ordering engine 143,385 cells, containment 122,489, read tracker
+103,932, front end 68,251, fabric port 58,795, write tracker 42,090 and
+registers 5,980. Most of the containment growth is the tracker-address
+multiplexer behind each error source, and most of the fabric port growth is
+the two ready-order queues and the ready-made resend at each retry list head.
+Both are larger than their function needs, and the README lists them.
+
 Timing at 3.0 ns
 ================
 
