@@ -1291,7 +1291,24 @@ module tb_fabric_port
       if (wr_state[t] == T_IDLE && home_state[t] == H_IDLE && wr_hold[t] == 0) return t;
     end
     fail("no idle write tag");
+    give_up();
     return 0;
+  endfunction
+
+  // A bench that runs out of idle tags cannot go on, and would otherwise spin without time.
+  function automatic void give_up();
+    $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  endfunction
+
+  function automatic int idle_write_other(int other);
+    int t = other;
+    for (int k = 0; k < 1000 && t == other; k++) t = idle_write();
+    if (t == other) begin
+      fail("no second idle write tag");
+      give_up();
+    end
+    return t;
   endfunction
 
   function automatic int idle_read();
@@ -1300,6 +1317,7 @@ module tb_fabric_port
       if (rd_state[r] == T_IDLE && home_state[NWR+r] == H_IDLE && rd_hold[r] == 0) return r;
     end
     fail("no idle read tag");
+    give_up();
     return 0;
   endfunction
 
@@ -1372,7 +1390,7 @@ module tb_fabric_port
     int tags[3];
     tags[0] = idle_write();
     tags[1] = NWR + idle_read();
-    do tags[2] = idle_write(); while (tags[2] == tags[0]);
+    tags[2] = idle_write_other(tags[0]);
     for (int k = 0; k < 3; k++) begin
       home_force_retry[tags[k]] = 1'b1;
       if (tags[k] < NWR) allocate_write(tags[k], line_in_slice(s));
@@ -1429,7 +1447,7 @@ module tb_fabric_port
 
       // one tag already listed: the grant takes it and the new one waits
       a = idle_write();
-      do b = idle_write(); while (b == a);
+      b = idle_write_other(a);
       home_force_retry[a] = 1'b1;
       home_force_retry[b] = 1'b1;
       allocate_write(a, line_in_slice(s));
