@@ -75,6 +75,9 @@ make lint test elab mutants
 | `make formal` | SymbiYosys proofs on the ordering engine and the failure hold of the containment unit at 4 write and 4 read trackers and 2 streams (outside CI) |
 | `make synth` | the default design through Yosys with the ASAP7 libraries, timed at 333 MHz (outside CI) |
 
+A clean-clone `.ci/run` took 16 minutes on the 8-core development machine while one
+synthesis run shared it (`make lint test elab` about 8 minutes, `make mutants` about 8).
+
 `TESTS=<regex> make test` runs a subset, and `MUTANT_ARGS='--units frontend' make mutants`
 one unit's rows. After RTL edits, `dv/mutants/run.sh --relocate` moves the line numbers of
 rows whose text has moved. Build products go to `build/`.
