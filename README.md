@@ -94,7 +94,7 @@ Each figure names the make target that measured it.
 | strict reads and writes in one stream at once | 0.66 lines per cycle each way | writes 0.700, reads 0.699, AR to first read request 74 cycles | `make test` (`top_mixed_throughput_default`) |
 | commit rate of the ordering engine with every completion present | 1 line per cycle | 1.000 at 8, 32, 64 and 128 write trackers | `make test` (`order_engine_*`) |
 | failing completion at the fabric port to `irq` | 16 cycles | 4 cycles, worst over every failing completion of 24 runs | `make test` (`RESULT irq_latency_max`) |
-| default design at 333 MHz, ASAP7, before placement | no negative slack | worst setup slack -0.180 ns at the slow corner (984 endpoints, all read timeout deadlines in the containment unit), worst hold slack -0.002 ns at the fast corner (flops into the register-file macros, before clock tree and hold repair), 544,955 cells, 75,943 um2, 78 minutes on a shared machine (cells per unit in *Mackerel-IOCU design*, section "Area") | `make synth` |
+| default design at 333 MHz, ASAP7, before placement | no negative slack | worst setup slack -0.180 ns at the slow corner (984 endpoints, all read timeout deadlines in the containment unit), worst hold slack -0.002 ns at the fast corner (flops into the register-file macros, before clock tree and hold repair), 544,955 cells, 75,943 um2, 78 minutes on a shared machine, run before the write-buffer mask RAM, the dead writes, the idle and log fixes and the registered first-send arm went in (cells per unit in *Mackerel-IOCU design*, section "Area") | `make synth` |
 | message model (2 streams, 2 slices, 3 write tags, 1 read tag) | no error, no deadlock | 3,328,046 states, no error | `make model` |
 | commit pipeline cycle model (1 stream, 3 tags, 1 fence entry) | no error, no deadlock | 453,206 states, no error | `make model` |
 | ordering engine: age rows, abort vector, commit pick, dead writes, no commit after an older failure, fence bits, line CAM; containment: failure hold and abort queue | proved | all six proofs pass by k-induction at depth 1 (4 write and 4 read trackers, 2 streams), every cover reached | `make formal` |
