@@ -379,8 +379,7 @@ module mkc_containment
     mkc_line_addr_t write_line;
     mkc_line_addr_t read_line;
 
-    if (p < FE_BASE || (p >= FE_BASE && p < WT_BASE && p != FE_RANGE_PORT)
-        || (p >= WT_BASE && p < RT_BASE)) begin : g_write
+    if (p < RT_BASE && p != FE_RANGE_PORT) begin : g_write
       assign write_line = oe_all_wr_line_addr[event_q[p].tag[WR_PTR_W-1:0]];
       assign read_line  = '0;
     end else if (p >= RT_BASE && p < FP_BASE) begin : g_read
