@@ -1,0 +1,7 @@
++incdir+dv/top
+rtl/mkc_pkg.sv
+dv/models/fakeregfile_64x64.sv
+dv/models/fakeregfile_128x64.sv
+dv/gate/mkc_iocu_shell.sv
+dv/top/mkc_tb_pkg.sv
+dv/top/tb_iocu.sv

@@ -1,0 +1,136 @@
+#!/usr/bin/env bash
+# Gate-level checks of a synthesized mkc_iocu netlist: the top-level testbench in Verilator and
+# the X-from-reset bench in Icarus. Usage: dv/gate/run.sh <netlist> <config> [run name]
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+netlist=${1:-}
+config=${2:-}
+run=${3:-top_rand_$config}
+build=${BUILD:-$root/build}/gate/$config
+stdcell=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
+liberty=${FLOW_HOME:-}/platforms/asap7/lib/NLDM
+
+# RUN LINE
+# Seed and plusargs come from the RTL run of the same name in dv/tests.list.
+read -r _ _ _ seed plusargs < <(awk -v r="$run" '$1 == r' "$root/dv/tests.list")
+test=$(sed -n 's/.*+test=\([A-Za-z0-9_]*\).*/\1/p' <<< "${plusargs:-}")
+verilator_name=gate_verilator_${test:-$run}
+x_name=gate_x_reset
+
+fail_both() {
+  echo "FAIL $verilator_name ($1)"
+  echo "FAIL $x_name ($1)"
+  exit 1
+}
+
+[[ -n $netlist && -n $config ]] || fail_both "usage: dv/gate/run.sh <netlist> <config> [run name]"
+[[ -f $netlist ]] || fail_both "no netlist at $netlist"
+params=$(awk -v c="$config" '$1 == c { $1 = ""; print }' "$root/dv/configs.list")
+[[ -n $params ]] || fail_both "no configuration $config in dv/configs.list"
+[[ -n ${seed:-} ]] || fail_both "no run $run in dv/tests.list"
+[[ -n ${FLOW_HOME:-} && -d $stdcell && -d $liberty ]] || fail_both "FLOW_HOME does not hold the ASAP7 platform"
+netlist=$(cd "$(dirname "$netlist")" && pwd)/$(basename "$netlist")
+mkdir -p "$build"
+
+# NETLIST CONFIGURATION
+# Only the data width shows at the ports, so the tracker counts cannot be checked here.
+data_width=$(sed -n 's/.*-GDATA_WIDTH=\([0-9]*\).*/\1/p' <<< "$params")
+netlist_width=$(awk '/^module mkc_iocu\(/ { top = 1 }
+  top && /^ *input \[[0-9]+:0\] axi_wdata;/ { sub(/.*\[/, ""); sub(/:.*/, ""); print $0 + 1; exit }' \
+  "$netlist")
+[[ $netlist_width == "$data_width" ]] ||
+  fail_both "netlist axi_wdata is ${netlist_width:-missing} bits, configuration $config has $data_width"
+
+status=0
+
+# VERILATOR
+# The stock cell models drive their inner nets from specify blocks, which Verilator ignores, so
+# the cells are modelled from the functions in the Liberty files, written out by Yosys. The
+# netlist's top is renamed so the parameterized shell can take its place in the testbench.
+verilator_check() {
+  local dir=$build/verilator
+  local start=$SECONDS
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  sed 's/^module mkc_iocu(/module mkc_iocu_netlist(/' "$netlist" > "$dir/netlist.v"
+
+  local libraries=()
+  for vt in RVT LVT SLVT; do
+    for family in AO INVBUF OA SEQ SIMPLE; do
+      libraries+=("$(ls "$liberty"/asap7sc7p5t_${family}_${vt}_TT_nldm_*.lib* | head -1)")
+    done
+  done
+  if ! TMPDIR=/tmp yosys -q -l "$dir/cells.log" \
+      -p "read_liberty -ignore_miss_func ${libraries[*]}; write_verilog -noattr $dir/cells.v" \
+      > /dev/null 2>&1; then
+    echo "FAIL $verilator_name (cell models not written, see $dir/cells.log)"
+    return 1
+  fi
+
+  # Same options as the RTL runs, without the bound checkers, which reach into RTL names.
+  if ! (cd "$root" && verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint \
+        -Wno-style --x-initial unique --x-assign unique --timescale 1ns/1ps -j 4 \
+        -Mdir "$dir/obj" -o ../sim --top-module tb_iocu $params \
+        "$dir/cells.v" "$dir/netlist.v" -f dv/gate/files.f) > "$dir/build.log" 2>&1 ||
+     ! make -C "$dir/obj" -f Vtb_iocu.mk -j 4 OPT_SLOW=-O0 OPT_GLOBAL=-O0 OPT_FAST=-O0 \
+        >> "$dir/build.log" 2>&1; then
+    echo "FAIL $verilator_name (build failed, see $dir/build.log)"
+    return 1
+  fi
+  local built=$((SECONDS - start))
+
+  # Same pass rule as dv/run_tests.sh.
+  local log=$dir/run.log
+  start=$SECONDS
+  (cd "$root" && timeout 3600 "$dir/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+      +seed="$seed" $plusargs) > "$log" 2>&1
+  local rc=$?
+  local times="build ${built}s, run $((SECONDS - start))s"
+  if [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "$log" &&
+     ! grep -qE '^(TEST FAILED|%Error|%Fatal)' "$log"; then
+    echo "PASS $verilator_name ($run, $times)"
+  else
+    echo "FAIL $verilator_name (rc $rc, $times, log $log)"
+    grep -E '^(TEST FAILED|ERROR|%Error|%Fatal)' "$log" | head -5 | sed 's/^/    /'
+    return 1
+  fi
+}
+
+# ICARUS
+# The stock cell models with their UDPs, which start every flop at X.
+x_reset_check() {
+  local dir=$build/icarus
+  local start=$SECONDS
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  if ! iverilog -g2012 -o "$dir/sim.vvp" -s tb_gate_reset -P tb_gate_reset.DATA_WIDTH="$data_width" \
+      "$root/dv/gate/tb_gate_reset.sv" "$root/dv/models/fakeregfile_64x64.sv" \
+      "$root/dv/models/fakeregfile_128x64.sv" "$stdcell"/asap7sc7p5t_*_RVT_TT_*.v "$netlist" \
+      > "$dir/build.log" 2>&1; then
+    echo "FAIL $x_name (build failed, see $dir/build.log)"
+    return 1
+  fi
+
+  # Port width mismatches are only warnings in Icarus, and here they mean a stale bench.
+  if grep -qiE 'port .* expects|padding|pruning' "$dir/build.log"; then
+    echo "FAIL $x_name (port widths differ from the netlist, see $dir/build.log)"
+    return 1
+  fi
+
+  local log=$dir/run.log
+  timeout 1800 vvp -n "$dir/sim.vvp" > "$log" 2>&1
+  local rc=$?
+  local verdict
+  verdict=$(grep -E "^(PASS|FAIL) $x_name" "$log" | tail -1)
+  grep '^ERROR' "$log" | head -5 | sed 's/^/    /'
+  if [[ $rc -eq 0 && $verdict == PASS* ]]; then
+    echo "$verdict, $((SECONDS - start))s"
+  else
+    echo "FAIL $x_name (rc $rc, ${verdict:-no verdict}, log $log)"
+    return 1
+  fi
+}
+
+x_reset_check || status=1
+verilator_check || status=1
+exit $status
