@@ -1,24 +1,30 @@
 #!/usr/bin/env bash
-# Gate-level checks of a synthesized mkc_iocu netlist: the top-level testbench in Verilator and
-# the X-from-reset bench in Icarus. Usage: dv/gate/run.sh <netlist> <config> [run name]
+# Gate-level checks of a synthesized mkc_iocu netlist: top-level testbench runs in Verilator and
+# the X-from-reset bench in Icarus. Usage: dv/gate/run.sh <netlist> <config> [run name...]
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
 netlist=${1:-}
 config=${2:-}
-run=${3:-top_rand_$config}
+runs=("top_rand_$config")
+if (($# > 2)); then
+  runs=("${@:3}")
+fi
 build=${BUILD:-$root/build}/gate/$config
 stdcell=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 liberty=${FLOW_HOME:-}/platforms/asap7/lib/NLDM
-
-# RUN LINE
-# Seed and plusargs come from the RTL run of the same name in dv/tests.list.
-read -r _ _ _ seed plusargs < <(awk -v r="$run" '$1 == r' "$root/dv/tests.list")
-test=$(sed -n 's/.*+test=\([A-Za-z0-9_]*\).*/\1/p' <<< "${plusargs:-}")
-verilator_name=gate_verilator_${test:-$run}
 x_name=gate_x_reset
 
+# A run named top_rand_small in dv/tests.list reports as gate_verilator_rand_small.
+verilator_names=()
+for run in "${runs[@]}"; do
+  verilator_names+=("gate_verilator_${run#top_}")
+done
+
 fail_both() {
-  echo "FAIL $verilator_name ($1)"
+  local name
+  for name in "${verilator_names[@]}"; do
+    echo "FAIL $name ($1)"
+  done
   echo "FAIL $x_name ($1)"
   exit 1
 }
@@ -27,7 +33,10 @@ fail_both() {
 [[ -f $netlist ]] || fail_both "no netlist at $netlist"
 params=$(awk -v c="$config" '$1 == c { $1 = ""; print }' "$root/dv/configs.list")
 [[ -n $params ]] || fail_both "no configuration $config in dv/configs.list"
-[[ -n ${seed:-} ]] || fail_both "no run $run in dv/tests.list"
+for run in "${runs[@]}"; do
+  awk -v r="$run" -v c="$config" '$1 == r && $2 == "top" && $3 == c { found = 1 } END { exit !found }' \
+    "$root/dv/tests.list" || fail_both "no top-level run $run of configuration $config in dv/tests.list"
+done
 [[ -n ${FLOW_HOME:-} && -d $stdcell && -d $liberty ]] || fail_both "FLOW_HOME does not hold the ASAP7 platform"
 netlist=$(cd "$(dirname "$netlist")" && pwd)/$(basename "$netlist")
 mkdir -p "$build"
@@ -47,7 +56,7 @@ status=0
 # The stock cell models drive their inner nets from specify blocks, which Verilator ignores, so
 # the cells are modelled from the functions in the Liberty files, written out by Yosys. The
 # netlist's top is renamed so the parameterized shell can take its place in the testbench.
-verilator_check() {
+verilator_build() {
   local dir=$build/verilator
   local start=$SECONDS
   rm -rf "$dir"
@@ -63,7 +72,7 @@ verilator_check() {
   if ! TMPDIR=/tmp yosys -q -l "$dir/cells.log" \
       -p "read_liberty -ignore_miss_func ${libraries[*]}; write_verilog -noattr $dir/cells.v" \
       > /dev/null 2>&1; then
-    echo "FAIL $verilator_name (cell models not written, see $dir/cells.log)"
+    verilator_failure="cell models not written, see $dir/cells.log"
     return 1
   fi
 
@@ -73,24 +82,29 @@ verilator_check() {
         -Mdir "$dir/obj" -o ../sim --top-module tb_iocu $params \
         "$dir/cells.v" "$dir/netlist.v" -f dv/gate/files.f) > "$dir/build.log" 2>&1 ||
      ! make -C "$dir/obj" -f Vtb_iocu.mk -j 4 OPT_SLOW=-O0 OPT_GLOBAL=-O0 OPT_FAST=-O0 \
-        >> "$dir/build.log" 2>&1; then
-    echo "FAIL $verilator_name (build failed, see $dir/build.log)"
+        >> "$dir/build.log" 2>&1 || [[ ! -x $dir/sim ]]; then
+    verilator_failure="build failed, see $dir/build.log"
     return 1
   fi
-  local built=$((SECONDS - start))
+  echo "NOTE gate Verilator build $((SECONDS - start))s"
+}
 
-  # Same pass rule as dv/run_tests.sh.
-  local log=$dir/run.log
-  start=$SECONDS
+# Seed, plusargs and pass rule are those of the RTL run of the same name.
+verilator_run() {
+  local run=$1 name=$2
+  local dir=$build/verilator
+  local log=$dir/$run.log
+  local start=$SECONDS
+  local seed plusargs
+  read -r _ _ _ seed plusargs < <(awk -v r="$run" '$1 == r' "$root/dv/tests.list")
   (cd "$root" && timeout 3600 "$dir/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
       +seed="$seed" $plusargs) > "$log" 2>&1
   local rc=$?
-  local times="build ${built}s, run $((SECONDS - start))s"
   if [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "$log" &&
      ! grep -qE '^(TEST FAILED|%Error|%Fatal)' "$log"; then
-    echo "PASS $verilator_name ($run, $times)"
+    echo "PASS $name ($((SECONDS - start))s)"
   else
-    echo "FAIL $verilator_name (rc $rc, $times, log $log)"
+    echo "FAIL $name (rc $rc, log $log)"
     grep -E '^(TEST FAILED|ERROR|%Error|%Fatal)' "$log" | head -5 | sed 's/^/    /'
     return 1
   fi
@@ -132,5 +146,15 @@ x_reset_check() {
 }
 
 x_reset_check || status=1
-verilator_check || status=1
+verilator_failure=
+if verilator_build; then
+  for index in "${!runs[@]}"; do
+    verilator_run "${runs[index]}" "${verilator_names[index]}" || status=1
+  done
+else
+  for name in "${verilator_names[@]}"; do
+    echo "FAIL $name ($verilator_failure)"
+  done
+  status=1
+fi
 exit $status
