@@ -35,3 +35,7 @@ Some parts of the RTL runs are left out:
 - `apb_pready`, `irq`
 
 The bench also fails when none of these outputs is X before reset, because the check would then prove nothing. Icarus cannot read `mkc_pkg`, so the widths of the fabric structs are written into the bench. A port width that differs from the netlist is a failure.
+
+## Size and run time
+
+The small configuration synthesizes to about 97,000 cells. Its Verilator build takes about 8 minutes on four jobs, with a peak of about 2.3 GB in Verilator and about 1.2 GB for each C++ compile, and each top-level run then takes seconds. The Icarus check takes under two minutes. Verilator's time and memory grow roughly with the cell count, so the default configuration (about 545,000 cells) needs about 13 GB and should not be built next to a layout run. It has not been built yet.
