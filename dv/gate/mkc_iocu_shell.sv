@@ -103,7 +103,7 @@ module mkc_iocu
 
   // NETLIST
   // The build renames the netlist's top to mkc_iocu_netlist. Its port widths are fixed by the
-  // configuration it was synthesized for, and the calling script checks them against this one.
+  // configuration it was synthesized for, and the calling script checks its data width.
   mkc_iocu_netlist u_netlist (
     .clk                 (clk),
     .rst_n               (rst_n),
