@@ -720,12 +720,11 @@ Area
 ====
 
 The figures below come from one ``make synth`` run of the default
-configuration, before placement. Yosys keeps the hierarchy of every module
-above about 1,000 NAND2 equivalents and flattens smaller ones (FIFOs of a few
-entries, arbiters, the tracker line modules) into their parent, where they are
-counted. The read tracker's own logic falls under that size, so its kept
-submodules are counted under it by their instance path. Area is the sum of the
-cell footprints, macros included.
+configuration, before placement, on the design as it stands. Yosys keeps the
+hierarchy of every module above about 1,000 NAND2 equivalents and flattens
+smaller ones (FIFOs of a few entries, arbiters, the tracker line modules) into
+their parent, where they are counted. Area is the sum of the cell footprints,
+macros included.
 
 .. list-table::
    :header-rows: 1
@@ -737,45 +736,47 @@ cell footprints, macros included.
      - Area (um2)
      - Macros
    * - Front end
-     - 67,613
-     - 11,241
-     - 12,027
-     - 11
+     - 41,269
+     - 6,269
+     - 8,875
+     - 13
    * - Ordering engine
-     - 126,178
-     - 20,557
-     - 18,440
+     - 145,497
+     - 23,211
+     - 21,111
      - 0
    * - Write tracker
-     - 35,209
-     - 4,007
-     - 4,495
+     - 42,935
+     - 4,596
+     - 5,458
      - 0
    * - Read tracker
-     - 102,500
-     - 13,761
-     - 16,349
+     - 100,723
+     - 13,985
+     - 16,170
      - 9
    * - Fabric port
-     - 36,749
-     - 4,373
-     - 4,857
+     - 59,706
+     - 5,734
+     - 7,529
      - 0
    * - Containment
-     - 58,197
-     - 5,637
-     - 6,960
+     - 123,128
+     - 6,245
+     - 13,094
      - 0
    * - Registers
-     - 5,781
-     - 675
-     - 726
+     - 6,021
+     - 658
+     - 748
      - 0
    * - Whole design
-     - 432,259
-     - 60,251
-     - 63,861
-     - 20
+     - 519,312
+     - 60,698
+     - 72,990
+     - 22
+
+The largest blocks inside the units are these.
 
 .. list-table::
    :header-rows: 1
@@ -785,61 +786,65 @@ cell footprints, macros included.
      - Cells
      - Flops
      - Area (um2)
-   * - Read burst table
-     - 56,890
-     - 7,230
-     - 7,688
    * - Read fence, with the fence queue and relaxed FIFO
-     - 40,897
-     - 6,916
-     - 5,754
-   * - Write buffer, with the macros and SECDED decode
-     - 35,168
-     - 6,281
-     - 7,093
+     - 58,482
+     - 9,506
+     - 8,183
+   * - Read burst table
+     - 53,450
+     - 7,454
+     - 7,362
    * - Hazard CAM
-     - 32,144
+     - 31,538
      - 1,600
-     - 4,593
-   * - Return reorder, with the R queue
-     - 22,100
-     - 3,707
-     - 2,992
-   * - Age matrix
-     - 19,604
-     - 4,096
-     - 2,962
+     - 4,534
    * - Write burst table
-     - 19,394
-     - 2,457
-     - 2,599
-   * - Read tag table
-     - 17,967
-     - 2,247
-     - 2,266
-   * - Read deadlines
-     - 13,849
-     - 1,839
-     - 1,749
+     - 25,988
+     - 2,981
+     - 3,442
    * - Fence queue
-     - 11,012
-     - 1,520
-     - 1,480
+     - 23,879
+     - 3,552
+     - 3,268
+   * - Return reorder, with the R queue
+     - 21,875
+     - 3,707
+     - 2,973
+   * - Age matrix
+     - 21,316
+     - 4,096
+     - 3,188
+   * - Read tag table
+     - 19,407
+     - 2,247
+     - 2,398
+   * - Read deadlines
+     - 18,464
+     - 1,855
+     - 2,225
    * - Retry lists
-     - 10,563
-     - 2,120
-     - 1,581
+     - 18,074
+     - 2,560
+     - 2,512
+   * - Read request lane, with its ready-order queue
+     - 17,845
+     - 953
+     - 2,001
    * - Write deadlines
-     - 9,731
-     - 1,229
-     - 1,224
+     - 12,989
+     - 1,243
+     - 1,569
+   * - Write buffer, with the macros and SECDED decode
+     - 8,280
+     - 1,276
+     - 3,875
 
-About 61% of the flops hold what the architecture asks for: the age matrix,
-the hazard CAM, the line address and stream of every tracker, the tag table,
-the write tracker lines, the deadlines, the read fence and both burst tables.
-The next largest group is the mask, poison and stream kept per write tag in
-the write buffer (4,928 flops), followed by the W skid buffer, the R queue and
-the retry lists.
+Most of the flops hold what the architecture asks for: the age matrix, the
+hazard CAM, the line address and stream of every tracker, the tag table, the
+write tracker lines, the deadlines, the read fence and both burst tables. The
+mask, poison and stream of each write tag sit behind ``mkc_ram_1r1w`` in two
+fakeregfile_64x64, since they are written once per line and read through one
+port per cycle.
 
 No single register array in flops is over 4,096 bits at the default
 configuration. The arrays that reach the limit are listed below with the
@@ -862,29 +867,11 @@ reason they are not behind ``mkc_ram_1r1w``.
 At 128 trackers the age matrix grows to 16,384 bits and the read line
 addresses to 5,376, and both stay in flops for the reasons above.
 
-Two changes were made after the run above and are not in its figures. The
-mask, poison and stream of each write tag (4,928 bits) are now behind
-``mkc_ram_1r1w`` in two fakeregfile_64x64, since they are written once per
-line and read through one port per cycle. The read burst table now adds
-untagged beats with one adder shared by all entries, because only the arriving
-burst changes in a cycle, and counts the live bursts of each stream instead of
-comparing every entry with every stream. A Yosys run of each module alone,
-flattened and mapped to the ASAP7 cells with abc, gives 30,168 cells before
-and 7,972 after for the write buffer (macros counted as cells), and 47,281
-before and 43,886 after for the read burst table. These counts come from a
-different mapping than the tables above, so only the difference between before
-and after is a guide to the next run.
-
-A later ``make synth`` run, on the design before those two changes but with
-the 32-entry fence queue, the ready-order request queues, the registered
-failure hold and the log records that capture their line address at the
-event, gave 544,955 cells, 65,340 flops and 75,943 um2. The units grew as
-follows: ordering engine 143,385 cells, containment 122,489, read tracker
-103,932, front end 68,251, fabric port 58,795, write tracker 42,090 and
-registers 5,980. Most of the containment growth is the tracker-address
-multiplexer behind each error source, and most of the fabric port growth is
-the two ready-order queues and the ready-made resend at each retry list head.
-Both are larger than their function needs, and the README lists them.
+Two units are larger than their function needs. Most of the containment
+unit's 123,128 cells are the tracker-address multiplexer behind each error
+source, which the log records use to capture their line address at the event.
+Most of the fabric port's are the two ready-order queues and the ready-made
+resend at each retry list head. The README lists both.
 
 Timing at 3.0 ns
 ================

@@ -94,7 +94,7 @@ Each figure names the make target that measured it.
 | strict reads and writes in one stream at once | 0.66 lines per cycle each way | writes 0.700, reads 0.699, AR to first read request 74 cycles | `make test` (`top_mixed_throughput_default`) |
 | commit rate of the ordering engine with every completion present | 1 line per cycle | 1.000 at 8, 32, 64 and 128 write trackers | `make test` (`order_engine_*`) |
 | failing completion at the fabric port to `irq` | 16 cycles | 4 cycles, worst over every failing completion of 24 runs | `make test` (`RESULT irq_latency_max`) |
-| default design at 333 MHz, ASAP7, before placement | no negative slack | worst setup slack -0.180 ns at the slow corner (984 endpoints, all read timeout deadlines in the containment unit), worst hold slack -0.002 ns at the fast corner (flops into the register-file macros, before clock tree and hold repair), 544,955 cells, 75,943 um2, 78 minutes on a shared machine, run before the write-buffer mask RAM, the dead writes, the idle and log fixes and the registered first-send arm went in (cells per unit in *Mackerel-IOCU design*, section "Area") | `make synth` |
+| default design at 333 MHz, ASAP7, before placement | no negative slack | worst setup slack +0.492 ns at the slow corner (write tracker line state through the write timeout deadlines and the write request lane into the retry lists), worst hold slack -0.002 ns at the fast corner (flops into the register-file macros, before clock tree and hold repair), 519,312 cells, 60,698 flops, 72,990 um2, 59 minutes on a shared machine (cells per unit in *Mackerel-IOCU design*, section "Area") | `make synth` |
 | message model (2 streams, 2 slices, 3 write tags, 1 read tag) | no error, no deadlock | 3,328,046 states, no error | `make model` |
 | commit pipeline cycle model (1 stream, 3 tags, 1 fence entry) | no error, no deadlock | 453,206 states, no error | `make model` |
 | ordering engine: age rows, abort vector, commit pick, dead writes, no commit after an older failure, fence bits, line CAM; containment: failure hold and abort queue | proved | all six proofs pass by k-induction at depth 1 (4 write and 4 read trackers, 2 streams), every cover reached | `make formal` |
@@ -118,12 +118,12 @@ unretried writes wait most of their 29.1 cycles between completion and acknowled
 retried writes of the stream. The bridge's own pipeline takes about 4 cycles from start to
 request and 4 from completion to acknowledge.
 
-The synthesis runs so far: -0.293 ns on a chain through five units; -0.134 ns and -0.128 ns
-on the path from a decoded fabric completion through containment's same-cycle failure term
-into the ordering engine; then, with the failure hold taken from flops, the ordering engine
-has +1.014 ns and the worst path (-0.180 ns, in the table) runs from the read tracker state
-through the fabric port's request pick into the first-send arm of the read timeout deadlines.
-That arm is now taken one cycle late, and the design has not been synthesized since.
+The synthesis runs before this one missed: -0.293 ns on a chain through five units; -0.134 ns
+and -0.128 ns on the path from a decoded fabric completion through containment's same-cycle
+failure term into the ordering engine; then, with the failure hold taken from flops, -0.180 ns
+from the read tracker state through the fabric port's request pick into the first-send arm of
+the read timeout deadlines. That arm is now taken one cycle late, and the ordering engine has
++0.990 ns.
 
 ## Known issues
 
@@ -133,10 +133,9 @@ list is empty.
 
 Missed targets:
 
-- `make synth`: worst setup slack -0.180 ns at the slow corner on the last run, on the path
-  from the request pick into the read timeout deadlines, which has been cut by a register
-  since and not yet re-run. Hold at the fast corner misses by 0.002 ns into the register-file
-  macros, which the clock tree and hold repair of a layout would address.
+- `make synth`: hold at the fast corner misses by 0.002 ns into the register-file macros
+  before placement. Setup is met (+0.492 ns). The clock tree and hold repair of a layout
+  address hold, which `make synth` does not run.
 
 Not yet built or not yet run:
 
