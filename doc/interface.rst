@@ -622,6 +622,16 @@ sends at most one acknowledge per cycle.
 
 Back-to-back strict writes of one stream can commit in consecutive cycles.
 
+A write that has not failed and has not been aborted is ready for its
+acknowledge from the second cycle after its OK completion is at the port. A
+strict write is in addition ready no earlier than the cycle after the
+acknowledge of each older write of its stream is at the port, except for older
+writes that were dropped, failed or were aborted. A ready write is acknowledged
+within 2·``NUM_WR_TRACKERS`` + 1 cycles, counted over consecutive cycles in
+which the response credit counter is at 2 or more and picks for its stream are
+not held after a failure (see `Write failure`_). A cycle that breaks either
+condition starts the count again.
+
 Read fences
 -----------
 

@@ -8,6 +8,7 @@ module mkc_top_order_formal
   parameter int unsigned NUM_STREAMS     = 2,
   parameter int unsigned NUM_SLICES      = 2,
   parameter int unsigned MAX_LEN         = 1,
+  parameter bit          READS           = 1'b1,
   localparam int unsigned STRB_W         = DATA_WIDTH / 8,
   localparam int unsigned POISON_W       = DATA_WIDTH / 64
 ) (
@@ -108,6 +109,14 @@ module mkc_top_order_formal
   ) u_env (
     .*
   );
+
+  // A cover run may leave reads out, since a trace without them is also a trace of the
+  // full environment.
+  always_comb begin
+    if (!READS) begin
+      assume (!axi_arvalid);
+    end
+  end
 
   // WRITE EVENTS
   // Age and stream come from the allocation of each write tag inside the top; every other
