@@ -1,6 +1,6 @@
 SHELL  := /bin/bash
 BUILD  ?= ../build/formal
-PROOFS := mkc_oe_age mkc_oe_fence mkc_oe_cam mkc_oe_cover mkc_cu_hold mkc_cu_cover mkc_top_order mkc_top_order_cover mkc_top_resp mkc_top_resp_cover mkc_oe_progress mkc_oe_progress_cover
+PROOFS := mkc_oe_age mkc_oe_fence mkc_oe_cam mkc_oe_cover mkc_cu_hold mkc_cu_cover mkc_top_order mkc_top_order_cover mkc_top_resp_b mkc_top_resp_r mkc_top_resp_cover mkc_oe_progress mkc_oe_progress_cover
 
 .PHONY: all $(PROOFS)
 

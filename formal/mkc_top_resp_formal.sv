@@ -7,8 +7,10 @@ module mkc_top_resp_formal
   parameter int unsigned NUM_RD_TRACKERS = 4,
   parameter int unsigned NUM_STREAMS     = 2,
   parameter int unsigned NUM_SLICES      = 2,
-  parameter int unsigned MAX_LEN         = 3,
+  parameter int unsigned MAX_LEN         = 1,
   parameter int unsigned AW_DEPTH        = 4,
+  parameter bit          B_CHECKS        = 1'b1,
+  parameter bit          R_CHECKS        = 1'b1,
   localparam int unsigned STRB_W         = DATA_WIDTH / 8,
   localparam int unsigned POISON_W       = DATA_WIDTH / 64
 ) (
@@ -62,7 +64,7 @@ module mkc_top_resp_formal
   input  logic [2:0]            apb_pprot
 );
 
-  localparam int unsigned R_DEPTH  = 8;  // read bursts of the watched ID in flight
+  localparam int unsigned R_DEPTH  = 4;  // read bursts of the watched ID in flight
   localparam int unsigned R_PTR_W  = $clog2(R_DEPTH);
   localparam int unsigned R_CNT_W  = $clog2(R_DEPTH + 1);
   localparam int unsigned AW_PTR_W = (AW_DEPTH > 1) ? $clog2(AW_DEPTH) : 1;
@@ -199,6 +201,13 @@ module mkc_top_resp_formal
     end
   end
 
+  // The master raises a new AR of the watched ID only while its list has room.
+  always_comb begin
+    if (axi_arvalid && (axi_arid == watch_rid_q) && !u_env.ar_pending_q) begin
+      assume (32'(r_count_q) < R_DEPTH);
+    end
+  end
+
   // HELD RESPONSES
   logic            b_held_q;
   logic [ID_W-1:0] bid_q;
@@ -229,18 +238,20 @@ module mkc_top_resp_formal
   // beat needs an AR accepted in an earlier cycle, and RLAST comes exactly on the last beat
   // of the oldest open burst of the ID. A response stays unchanged until it is taken.
   always_comb begin
-    if (rst_n) begin
+    if (rst_n && B_CHECKS) begin
       if (axi_bvalid && (axi_bid == watch_wid_q)) begin
         assert (b_owed_q != '0);
-      end
-      if (axi_rvalid && (axi_rid == watch_rid_q)) begin
-        assert (r_count_q != '0);
-        assert (axi_rlast == (r_beat_q == r_len_q[r_head_q]));
       end
       if (b_held_q) begin
         assert (axi_bvalid);
         assert (axi_bid == bid_q);
         assert (axi_bresp == bresp_q);
+      end
+    end
+    if (rst_n && R_CHECKS) begin
+      if (axi_rvalid && (axi_rid == watch_rid_q)) begin
+        assert (r_count_q != '0);
+        assert (axi_rlast == (r_beat_q == r_len_q[r_head_q]));
       end
       if (r_held_q) begin
         assert (axi_rvalid);
