@@ -331,6 +331,132 @@ Requirements and tests
      - See *Design review*
      - see *Design review*
 
+Formal proofs
+=============
+
+The proofs of ``make formal`` run SymbiYosys at 4 write and 4 read trackers and
+2 streams, and at the top level also at 2 slices and 256 bits. A proof counts
+only when it ends in PASS, and a bounded proof says nothing past its depth. The
+times below are from one ``make formal`` run on the shared development machine
+at a load average of about 22.
+
+Commit order, responses and the acknowledge bound
+-------------------------------------------------
+
+The top-level proofs drive the bridge from ``mkc_top_env``, which holds only
+assumptions:
+
+* a legal AXI master with bursts of 1 or 2 beats of every type and size and
+  any ID, address and user bits, whose W beats follow their AW (narrower than
+  AXI4) with at most 4 AWs waiting for W data (the response proof also keeps
+  at most 4 reads of its watched ID open),
+* an idle APB port, so no stream is re-enabled or drained and no timeout fires
+  within the depth,
+* a home that keeps the credit rules and is otherwise free, so it can send any
+  grant, completion, retry or data flit, unexpected ones included.
+
+The write and read buffers are replaced by a RAM of the same name whose read
+data is free (``formal/mkc_ram_1r1w_free.sv``). No property below depends on
+line data, so a pass holds for the real buffers too, and every SECDED outcome
+of the buffers can happen, including double-bit errors that fail a write. The
+narrower RAMs, which hold burst and line fields, stay real.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 10 14 10
+
+   * - Proof
+     - Property
+     - Level
+     - Method
+     - Time
+   * - ``formal_mkc_top_order``
+     - A strict commit acknowledge finds every older write of its stream
+       acknowledged, dropped, or failed or aborted before it was allocated. No
+       write younger than a failure seen in cycle F commits in F+4 or later.
+       Every acknowledge names a live write. A ready write is acknowledged
+       within the bound of *Mackerel-IOCU interface*, section "Write commit
+       order"
+     - top
+     - BMC, depth 24
+     - 82 s
+   * - ``formal_mkc_top_order_cover``
+     - The first commit (step 20), a commit within F+3 of a failure and an
+       abort acknowledge (21), and a strict commit after an older write of its
+       stream (22) are reached, with reads left out
+     - top
+     - cover, depth 23
+     - 133 s
+   * - ``formal_mkc_top_resp_b``
+     - For one watched write ID: a B only for a burst past its WLAST in an
+       earlier cycle, and a B held until taken
+     - top
+     - BMC, depth 15
+     - 58 s
+   * - ``formal_mkc_top_resp_r``
+     - For one watched read ID: an R beat only for an AR accepted in an
+       earlier cycle, RLAST exactly on the last beat of the oldest open burst,
+       and an R beat held until taken
+     - top
+     - BMC, depth 17
+     - 66 s
+   * - ``formal_mkc_top_resp_cover``
+     - A B taken with two B of the ID owed (step 9), a multi-beat R burst
+       ending with another one open (14) and an OKAY R beat from the fabric
+       (16) are reached
+     - top
+     - cover, depth 17
+     - 53 s
+   * - ``formal_mkc_oe_progress``
+     - A commit candidate of ``mkc_oe_commit_select`` goes unpicked for at
+       most 2·``NUM_WR_TRACKERS`` - 1 cycles of a run in which it stays a
+       candidate and the response credit is available
+     - unit
+     - k-induction, depth 8
+     - 1 s
+   * - ``formal_mkc_oe_progress_cover``
+     - The pick comes in the last cycle of the bound
+     - unit
+     - cover, depth 12
+     - 2 s
+
+Notes on the top-level order proof:
+
+* Age, stream and relaxed bit of a write come from its allocation inside the
+  top, and so do drops and abort marks, which no port shows. Acknowledges,
+  completions and data flits are taken at the ports.
+* A failure counts from cycle F as defined in *Mackerel-IOCU interface*,
+  section "Write failure", for an error completion. The tracker's own failure
+  event covers buffer double-bit errors (in cycle F as well) and any failure
+  the port view misses.
+* The exception for a write that failed or was aborted before the younger AW
+  was accepted is checked at the younger write's allocation, which comes later.
+  The F+4 rule covers the writes in between.
+
+The acknowledge bound is proved in two parts. ``formal_mkc_oe_progress``
+proves the arbitration by k-induction on the commit selection alone. It
+assumes that a candidate stays one until its pick or a hold of its stream, and
+the bound checker asserts this on the ordering engine in every
+simulation (assume-guarantee). The top-level BMC checks the whole bound at the
+ports within its depth, which is too short for four writes to compete.
+
+Every property has a concurrent SVA twin in
+``dv/checkers/mkc_iocu_order_props.sv``, bound at the top. The twins check the
+response rules for every ID rather than a watched one and let W lead AW. They
+restart the failure clock of a stream when it returns to NORMAL, because the
+simulations re-enable streams. With them on, ``top_rand_default``,
+``top_rand_small``, ``top_rand_mixed``, ``top_rand_errors_default``,
+``top_rand_errors_mixed``, ``top_rand_errors_late_mixed`` and
+``top_rand_errors_drop_mixed`` pass.
+
+Not proved here: that every accepted burst gets its B or R burst at all (the
+proofs rule out extra, early and misplaced responses only), longer bursts,
+drain, re-enable and timeouts at the top level, and anything past the BMC
+depths. Design review rows R9 and R14 name the property that no write commits
+after a failure in its stream, which ``formal_mkc_top_order`` checks. Its
+covers reach a commit next to one failure, and no cover shows a second failure
+in a stream within the depth.
+
 Make targets
 ============
 

@@ -119,9 +119,9 @@ module mkc_top_order_formal
   end
 
   // WRITE EVENTS
-  // Age and stream come from the allocation of each write tag inside the top; every other
-  // event is taken at the ports, except the drop of an unsent write and the abort marks,
-  // which no port shows.
+  // Age and stream come from the allocation of each write tag inside the top, and so do
+  // the drop of an unsent write and the abort marks, which no port shows. Every other
+  // event is taken at the ports.
   mkc_wr_alloc_t  wr_alloc;
   mkc_idx_event_t drop_retire;
   logic [NW-1:0]  abort_vec;
