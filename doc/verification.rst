@@ -444,10 +444,15 @@ Every property has a concurrent SVA twin in
 ``dv/checkers/mkc_iocu_order_props.sv``, bound at the top. The twins check the
 response rules for every ID rather than a watched one and let W lead AW. They
 restart the failure clock of a stream when it returns to NORMAL, because the
-simulations re-enable streams. With them on, ``top_rand_default``,
-``top_rand_small``, ``top_rand_mixed``, ``top_rand_errors_default``,
-``top_rand_errors_mixed``, ``top_rand_errors_late_mixed`` and
-``top_rand_errors_drop_mixed`` pass.
+simulations re-enable streams. We ran 21 top-level runs with them on and all
+passed: ``top_rand`` on the default, small and mixed configurations, four
+``top_rand_errors_*`` runs, ``top_second_failure_*``,
+``top_reenable_fence_mixed``, ``top_split_abort_flag_mixed``,
+``top_chain_contained_mixed``, ``top_relaxed_fence_*``, ``top_early_b_default``,
+``top_late_b_default`` and five runs with retries, drops, timeouts or a reset.
+With the two bounds tightened, relaxed writes put under the order rule and the
+B and RLAST expectations shifted by one, ``top_rand_small`` fails on each of
+those assertions, so the twins do see the events they check.
 
 Not proved here: that every accepted burst gets its B or R burst at all (the
 proofs rule out extra, early and misplaced responses only), longer bursts,
