@@ -337,8 +337,8 @@ Formal proofs
 The proofs of ``make formal`` run SymbiYosys at 4 write and 4 read trackers and
 2 streams, and at the top level also at 2 slices and 256 bits. A proof counts
 only when it ends in PASS, and a bounded proof says nothing past its depth. The
-times below are from one ``make formal`` run on the shared development machine
-at a load average of about 22.
+times below were measured on the shared development machine at a load average
+between 20 and 30.
 
 Commit order, responses and the acknowledge bound
 -------------------------------------------------
@@ -381,12 +381,13 @@ narrower RAMs, which hold burst and line fields, stay real.
      - BMC, depth 24
      - 82 s
    * - ``formal_mkc_top_order_cover``
-     - The first commit (step 20), a commit within F+3 of a failure and an
-       abort acknowledge (21), and a strict commit after an older write of its
-       stream (22) are reached, with reads left out
+     - A second failure in one stream (step 18), the first commit (20), a
+       commit within F+3 of a failure and an abort acknowledge (21), and a
+       strict commit after an older write of its stream (22) are reached, with
+       reads left out
      - top
      - cover, depth 23
-     - 133 s
+     - 178 s
    * - ``formal_mkc_top_resp_b``
      - For one watched write ID: a B only for a burst past its WLAST in an
        earlier cycle, and a B held until taken
@@ -459,8 +460,8 @@ proofs rule out extra, early and misplaced responses only), longer bursts,
 drain, re-enable and timeouts at the top level, and anything past the BMC
 depths. Design review rows R9 and R14 name the property that no write commits
 after a failure in its stream, which ``formal_mkc_top_order`` checks. Its
-covers reach a commit next to one failure, and no cover shows a second failure
-in a stream within the depth.
+covers reach a commit next to a failure and a second failure in one stream
+within the depth.
 
 Make targets
 ============

@@ -357,15 +357,19 @@ module mkc_top_order_formal
   // REACHABILITY
   logic [NW-1:0] strict_commit_after_older;
   logic          commit_near_failure;
+  logic          second_failure;
 
   always_comb begin
     strict_commit_after_older = '0;
     commit_near_failure       = 1'b0;
+    second_failure            = 1'b0;
     for (int unsigned j = 0; j < NW; j++) begin
       strict_commit_after_older[j] = commit_strict & (fab_txrsp.tag == TAG_W'(j))
                                    & ((older_q[j] & same_stream[j]) != '0);
       commit_near_failure |= fab_txrsp_valid & fab_txrsp.commit & (fab_txrsp.tag == TAG_W'(j))
                            & (doom_q[j] != '0);
+      second_failure      |= failing[j] & ~failed_q[j]
+                           & ((live_q & failed_q & same_stream[j] & ~(NW'(1) << j)) != '0);
     end
   end
 
@@ -376,6 +380,7 @@ module mkc_top_order_formal
       cover (fab_txrsp_valid && !fab_txrsp.commit);
       cover (commit_near_failure);
       cover ((ack_onehot & port_ready) != '0);
+      cover (second_failure);
     end
   end
 
