@@ -102,9 +102,7 @@ module mkc_oe_progress_formal
 
   always_comb begin
     assume (32'(watch_q) < NW);
-    for (int unsigned i = 0; i < NW; i++) begin
-      assume (32'(wr_stream[i]) < NUM_STREAMS);
-    end
+    assume (32'(wr_stream[watch_q]) < NUM_STREAMS);
     if (ready_q) begin
       assume (ready || hold[wr_stream[watch_q]]);
     end
