@@ -961,7 +961,8 @@ effect, and is logged as ``ERR_PROTOCOL``. These are:
 * a data-buffer grant or a retry for a tag with no request outstanding, or a
   data-buffer grant naming a read tag,
 * a completion for a write that has not sent its data, or that already has a
-  completion, or a completion naming a read tag,
+  completion, or a completion naming a read tag (a completion at the port in
+  the cycle the write's last data flit is at ``fab_txdat`` is expected),
 * a read data flit for a write tag, for a row that has already arrived, for a
   read with no request outstanding, or with beat 1 at 512 bits,
 * any message with a tag of ``NUM_WR_TRACKERS + NUM_RD_TRACKERS`` or more.
@@ -1094,8 +1095,9 @@ limits:
   read from the fabric. Picks and releases for the stream resume only after
   the abort has marked every younger write.
 * No acknowledge with commit for a younger write of the stream is at the port
-  in cycle F+4 or later. Commits up to F+3 are allowed, because the bridge may
-  already have picked them.
+  in cycle F+4 or later, until the stream is re-enabled. Commits up to F+3 are
+  allowed, because the bridge may already have picked them. Writes accepted
+  after the re-enable are not affected.
 * An AW or AR of the stream accepted in cycle F+4 or later is answered without
   the fabric. For one accepted between F and F+3 the outcome is free within
   the rules above.
