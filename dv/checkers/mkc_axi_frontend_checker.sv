@@ -67,7 +67,18 @@ module mkc_axi_frontend_checker
   input logic                   wq_valid,
   input logic                   wq_ready,
   input logic                   wq_pop,
-  input logic                   release_ready
+  input logic                   release_ready,
+
+  // MARKS AND WRITE BUFFER DECODE
+  input logic [NUM_WR_TRACKERS-1:0] wr_burst_live,
+  input logic [NUM_WR_TRACKERS-1:0] wr_burst_marked,
+  input mkc_stream_t            wr_burst_stream [NUM_WR_TRACKERS],
+  input logic [NUM_RD_TRACKERS-1:0] rd_burst_live,
+  input logic [NUM_RD_TRACKERS-1:0] rd_burst_marked,
+  input mkc_stream_t            rd_burst_stream [NUM_RD_TRACKERS],
+  input logic                   wbuf_valid_s2,
+  input logic [POISON_W-1:0]    wbuf_chunk_double,
+  input logic [POISON_W-1:0]    wbuf_chunk_enabled
 );
 
   localparam int unsigned ROWS = LINE_BYTES / STRB_W;
@@ -511,6 +522,89 @@ module mkc_axi_frontend_checker
     end
   end
 
+  // COVER POINTS
+  // A burst counts as started once its first op has been split.
+  logic [NUM_WR_TRACKERS-1:0] wr_started_q;
+  logic [NUM_RD_TRACKERS-1:0] rd_started_q;
+  mkc_stream_state_e          state_last_q [NUM_STREAMS];
+  logic [MAX_STREAMS-1:0]     reenabled_now;
+  logic                       op_marked_at_split;
+  logic                       unsplit_reached;
+  logic                       reenable_meets_mark;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_started_q <= '0;
+      rd_started_q <= '0;
+      for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
+        state_last_q[s] <= STREAM_NORMAL;
+      end
+    end else begin
+      if (fe_all_wr_alloc.valid) begin
+        wr_started_q[fe_all_wr_alloc.burst] <= 1'b1;
+      end
+      if (fe_all_wburst_alloc.valid) begin
+        wr_started_q[fe_all_wburst_alloc.burst] <= 1'b0;
+      end
+      if (fe_all_rd_alloc.valid) begin
+        rd_started_q[fe_all_rd_alloc.burst] <= 1'b1;
+      end
+      if (fe_all_rburst_alloc.valid) begin
+        rd_started_q[fe_all_rburst_alloc.burst] <= 1'b0;
+      end
+      for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
+        state_last_q[s] <= cu_all_stream_state[s];
+      end
+    end
+  end
+
+  always_comb begin
+    reenabled_now = '0;
+    for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
+      reenabled_now[s] = (state_last_q[s] != STREAM_NORMAL) && (cu_all_stream_state[s] == STREAM_NORMAL);
+    end
+
+    op_marked_at_split = cu_all_abort.valid
+        && ((fe_all_wr_alloc.valid && (fe_all_wr_alloc.stream == cu_all_abort.stream)
+             && !wr_burst_marked[fe_all_wr_alloc.burst])
+            || (fe_all_rd_alloc.valid && (fe_all_rd_alloc.stream == cu_all_abort.stream)
+                && !rd_burst_marked[fe_all_rd_alloc.burst]));
+
+    unsplit_reached     = 1'b0;
+    reenable_meets_mark = 1'b0;
+    for (int unsigned b = 0; b < NUM_WR_TRACKERS; b++) begin
+      if (wr_burst_live[b] && !wr_burst_marked[b] && !wr_started_q[b]
+          && (wr_burst_stream[b] == cu_all_abort.stream)) begin
+        unsplit_reached |= cu_all_abort.valid;
+      end
+      if (wr_burst_live[b] && wr_burst_marked[b]) begin
+        reenable_meets_mark |= reenabled_now[wr_burst_stream[b]];
+      end
+    end
+    for (int unsigned b = 0; b < NUM_RD_TRACKERS; b++) begin
+      if (rd_burst_live[b] && !rd_burst_marked[b] && !rd_started_q[b]
+          && (rd_burst_stream[b] == cu_all_abort.stream)) begin
+        unsplit_reached |= cu_all_abort.valid;
+      end
+      if (rd_burst_live[b] && rd_burst_marked[b]) begin
+        reenable_meets_mark |= reenabled_now[rd_burst_stream[b]];
+      end
+    end
+  end
+
+  cover_abort_marks_op_at_split :
+  cover property (@(posedge clk) disable iff (!rst_n) op_marked_at_split);
+  cover_abort_reaches_unsplit_burst :
+  cover property (@(posedge clk) disable iff (!rst_n) unsplit_reached);
+  cover_reenable_marked_burst_splitting :
+  cover property (@(posedge clk) disable iff (!rst_n) reenable_meets_mark);
+  cover_partial_write_ded :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fe_fp_wbuf_valid_q && (fe_fp_wbuf_ded_q != '0) && !(&fe_fp_wbuf_mask_q));
+  cover_ded_unstrobed_chunk :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    wbuf_valid_s2 && ((wbuf_chunk_double & ~wbuf_chunk_enabled) != '0));
+
 endmodule
 
 bind mkc_axi_frontend mkc_axi_frontend_checker #(
@@ -571,5 +665,14 @@ bind mkc_axi_frontend mkc_axi_frontend_checker #(
   .wq_valid               (wq_valid),
   .wq_ready               (wq_ready),
   .wq_pop                 (wq_pop),
-  .release_ready          (release_ready)
+  .release_ready          (release_ready),
+  .wr_burst_live          (u_wr_marks.live_q),
+  .wr_burst_marked        (u_wr_marks.marked_q),
+  .wr_burst_stream        (u_wr_marks.stream_q),
+  .rd_burst_live          (u_rd_marks.live_q),
+  .rd_burst_marked        (u_rd_marks.marked_q),
+  .rd_burst_stream        (u_rd_marks.stream_q),
+  .wbuf_valid_s2          (u_wbuf.valid_s2_q),
+  .wbuf_chunk_double      (u_wbuf.chunk_double),
+  .wbuf_chunk_enabled     (u_wbuf.chunk_enabled)
 );

@@ -24,6 +24,11 @@ module mkc_containment_checker
   input mkc_stream_t                oe_all_rd_stream [NUM_RD_TRACKERS],
   input mkc_tag_event_t             fp_all_wr_req_sent,
   input mkc_tag_event_t             fp_all_rd_req_sent,
+  input mkc_stream_state_e          cu_all_stream_state [NUM_STREAMS],
+  input mkc_reg_cmd_t               rg_cu_cmd,
+  input logic [NUM_STREAMS-1:0]     rt_cu_stream_busy,
+  input logic                       log_push,
+  input logic                       log_lost,
   input logic                       irq
 );
 
@@ -214,6 +219,63 @@ module mkc_containment_checker
     end
   end
 
+  // COVER POINTS
+  mkc_stream_state_e state_last_q [NUM_STREAMS];
+  logic [4:0]        moved;   // the five stream transitions, in the order of the covers below
+  logic              failure_in_contained;
+  logic              reenable_reads_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
+        state_last_q[s] <= STREAM_NORMAL;
+      end
+    end else begin
+      for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
+        state_last_q[s] <= cu_all_stream_state[s];
+      end
+    end
+  end
+
+  always_comb begin
+    moved                = '0;
+    failure_in_contained = 1'b0;
+    reenable_reads_busy  = 1'b0;
+    for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
+      moved[0] |= (state_last_q[s] == STREAM_NORMAL) && (cu_all_stream_state[s] == STREAM_CONTAINED);
+      moved[1] |= (state_last_q[s] == STREAM_NORMAL) && (cu_all_stream_state[s] == STREAM_DRAINING);
+      moved[2] |= (state_last_q[s] == STREAM_DRAINING) && (cu_all_stream_state[s] == STREAM_CONTAINED);
+      moved[3] |= (state_last_q[s] == STREAM_CONTAINED) && (cu_all_stream_state[s] == STREAM_NORMAL);
+      moved[4] |= (state_last_q[s] == STREAM_DRAINING) && (cu_all_stream_state[s] == STREAM_NORMAL);
+      reenable_reads_busy |= rg_cu_cmd.reenable[s] && rt_cu_stream_busy[s]
+                             && (cu_all_stream_state[s] != STREAM_NORMAL);
+    end
+    for (int unsigned p = 0; p < FAIL_PORTS; p++) begin
+      if (wt_cu_fail[p].valid && (cu_all_stream_state[wt_cu_fail[p].stream[STREAM_IDX_W-1:0]] == STREAM_CONTAINED)) begin
+        failure_in_contained = 1'b1;
+      end
+    end
+  end
+
+  cover_stream_normal_to_contained :
+  cover property (@(posedge clk) disable iff (!rst_n) moved[0]);
+  cover_stream_normal_to_draining :
+  cover property (@(posedge clk) disable iff (!rst_n) moved[1]);
+  cover_stream_draining_to_contained :
+  cover property (@(posedge clk) disable iff (!rst_n) moved[2]);
+  cover_stream_contained_to_normal :
+  cover property (@(posedge clk) disable iff (!rst_n) moved[3]);
+  cover_stream_draining_to_normal :
+  cover property (@(posedge clk) disable iff (!rst_n) moved[4]);
+  cover_second_failure_contained :
+  cover property (@(posedge clk) disable iff (!rst_n) failure_in_contained);
+  cover_reenable_reads_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) reenable_reads_busy);
+  cover_log_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) log_lost);
+  cover_log_pop_meets_record :
+  cover property (@(posedge clk) disable iff (!rst_n) log_push && rg_cu_cmd.log_pop);
+
 endmodule
 
 bind mkc_containment mkc_containment_checker #(
@@ -239,5 +301,10 @@ bind mkc_containment mkc_containment_checker #(
   .oe_all_rd_stream (oe_all_rd_stream),
   .fp_all_wr_req_sent (fp_all_wr_req_sent),
   .fp_all_rd_req_sent (fp_all_rd_req_sent),
+  .cu_all_stream_state (cu_all_stream_state),
+  .rg_cu_cmd       (rg_cu_cmd),
+  .rt_cu_stream_busy (rt_cu_stream_busy),
+  .log_push        (log_push),
+  .log_lost        (|hold_lost),
   .irq             (irq)
 );

@@ -45,7 +45,13 @@ module mkc_fabric_port_checker
   input mkc_idx_event_t             retry_wr_pop_now,
   input mkc_idx_event_t             retry_rd_pop_now,
   input logic                       retry_wr_fast_valid,
-  input logic                       retry_rd_fast_valid
+  input logic                       retry_rd_fast_valid,
+  input logic                       port_credit_grant,
+  input logic                       retry_pop_resend,    // a grant meets a listed retry
+  input logic                       retry_grant_ahead,   // a retry meets an unmatched grant
+  input logic [CREDIT_W-1:0]        wr_lane_credit,
+  input logic [CREDIT_W-1:0]        rd_lane_credit,
+  input logic [CREDIT_W-1:0]        data_credit
 );
 
   localparam int unsigned NUM_TAGS = NUM_WR_TRACKERS + NUM_RD_TRACKERS;
@@ -482,6 +488,27 @@ module mkc_fabric_port_checker
   assert_quiet_in_reset :
   assert property (quiet_in_reset);
 
+  // COVER POINTS
+  logic any_resend;
+
+  assign any_resend = (fp_all_wr_req_sent.valid && fp_all_wr_req_sent.resend)
+                    || (fp_all_rd_req_sent.valid && fp_all_rd_req_sent.resend);
+
+  cover_retry_before_grant :
+  cover property (@(posedge clk) disable iff (!rst_n) retry_pop_resend);
+  cover_grant_before_retry :
+  cover property (@(posedge clk) disable iff (!rst_n) retry_grant_ahead && !port_credit_grant);
+  cover_retry_meets_grant_resent :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (retry_grant_ahead && !port_credit_grant) ##1 any_resend);
+
+  cover_credit_zero_wr_lane :
+  cover property (@(posedge clk) disable iff (!rst_n) (wr_lane_credit == '0) && (wt_fp_req_vec != '0));
+  cover_credit_zero_rd_lane :
+  cover property (@(posedge clk) disable iff (!rst_n) (rd_lane_credit == '0) && (rt_fp_req_vec != '0));
+  cover_credit_zero_data :
+  cover property (@(posedge clk) disable iff (!rst_n) (data_credit == '0) && (wt_fp_data_vec != '0));
+
 endmodule
 
 bind mkc_fabric_port mkc_fabric_port_checker #(
@@ -489,4 +516,11 @@ bind mkc_fabric_port mkc_fabric_port_checker #(
   .NUM_WR_TRACKERS (NUM_WR_TRACKERS),
   .NUM_RD_TRACKERS (NUM_RD_TRACKERS),
   .NUM_SLICES      (NUM_SLICES)
-) u_fabric_port_checker (.*);
+) u_fabric_port_checker (
+  .*,
+  .retry_pop_resend  (u_retry_queue.pop_resend),
+  .retry_grant_ahead (u_retry_queue.retry_resend),
+  .wr_lane_credit    (u_wr_lane.credit_count),
+  .rd_lane_credit    (u_rd_lane.credit_count),
+  .data_credit       (u_tx_data.credit_count)
+);

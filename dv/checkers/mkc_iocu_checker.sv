@@ -325,6 +325,207 @@ module mkc_iocu_checker
     else $error("RX channel %0d: a credit is owed but the credit wire is low", channel);
   end
 
+  // COVER POINTS
+  logic aw_handshake;
+  logic ar_handshake;
+  logic r_handshake;
+
+  assign aw_handshake = axi_awvalid && axi_awready;
+  assign ar_handshake = axi_arvalid && axi_arready;
+  assign r_handshake  = axi_rvalid && axi_rready;
+
+  // Burst types
+  cover_aw_burst_fixed :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_handshake && (axi_awburst == AXI_BURST_FIXED));
+  cover_aw_burst_incr :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_handshake && (axi_awburst == AXI_BURST_INCR));
+  cover_aw_burst_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) aw_handshake && (axi_awburst == AXI_BURST_WRAP));
+  cover_ar_burst_fixed :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_handshake && (axi_arburst == AXI_BURST_FIXED));
+  cover_ar_burst_incr :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_handshake && (axi_arburst == AXI_BURST_INCR));
+  cover_ar_burst_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) ar_handshake && (axi_arburst == AXI_BURST_WRAP));
+
+  // Narrow sizes, per data width
+  if (DATA_WIDTH == 256) begin : g_narrow_256
+    cover_aw_narrow_1byte_w256 :
+    cover property (@(posedge clk) disable iff (!rst_n) aw_handshake && (axi_awsize == 3'd0));
+    cover_aw_narrow_2byte_w256 :
+    cover property (@(posedge clk) disable iff (!rst_n) aw_handshake && (axi_awsize == 3'd1));
+    cover_aw_narrow_4byte_w256 :
+    cover property (@(posedge clk) disable iff (!rst_n) aw_handshake && (axi_awsize == 3'd2));
+    cover_aw_narrow_8byte_w256 :
+    cover property (@(posedge clk) disable iff (!rst_n) aw_handshake && (axi_awsize == 3'd3));
+    cover_aw_narrow_16byte_w256 :
+    cover property (@(posedge clk) disable iff (!rst_n) aw_handshake && (axi_awsize == 3'd4));
+    cover_ar_narrow_1byte_w256 :
+    cover property (@(posedge clk) disable iff (!rst_n) ar_handshake && (axi_arsize == 3'd0));
+    cover_ar_narrow_2byte_w256 :
+    cover property (@(posedge clk) disable iff (!rst_n) ar_handshake && (axi_arsize == 3'd1));
+    cover_ar_narrow_4byte_w256 :
+    cover property (@(posedge clk) disable iff (!rst_n) ar_handshake && (axi_arsize == 3'd2));
+    cover_ar_narrow_8byte_w256 :
+    cover property (@(posedge clk) disable iff (!rst_n) ar_handshake && (axi_arsize == 3'd3));
+    cover_ar_narrow_16byte_w256 :
+    cover property (@(posedge clk) disable iff (!rst_n) ar_handshake && (axi_arsize == 3'd4));
+  end
+
+  if (DATA_WIDTH == 512) begin : g_narrow_512
+    cover_aw_narrow_1byte_w512 :
+    cover property (@(posedge clk) disable iff (!rst_n) aw_handshake && (axi_awsize == 3'd0));
+    cover_aw_narrow_2byte_w512 :
+    cover property (@(posedge clk) disable iff (!rst_n) aw_handshake && (axi_awsize == 3'd1));
+    cover_aw_narrow_4byte_w512 :
+    cover property (@(posedge clk) disable iff (!rst_n) aw_handshake && (axi_awsize == 3'd2));
+    cover_aw_narrow_8byte_w512 :
+    cover property (@(posedge clk) disable iff (!rst_n) aw_handshake && (axi_awsize == 3'd3));
+    cover_aw_narrow_16byte_w512 :
+    cover property (@(posedge clk) disable iff (!rst_n) aw_handshake && (axi_awsize == 3'd4));
+    cover_aw_narrow_32byte_w512 :
+    cover property (@(posedge clk) disable iff (!rst_n) aw_handshake && (axi_awsize == 3'd5));
+    cover_ar_narrow_1byte_w512 :
+    cover property (@(posedge clk) disable iff (!rst_n) ar_handshake && (axi_arsize == 3'd0));
+    cover_ar_narrow_2byte_w512 :
+    cover property (@(posedge clk) disable iff (!rst_n) ar_handshake && (axi_arsize == 3'd1));
+    cover_ar_narrow_4byte_w512 :
+    cover property (@(posedge clk) disable iff (!rst_n) ar_handshake && (axi_arsize == 3'd2));
+    cover_ar_narrow_8byte_w512 :
+    cover property (@(posedge clk) disable iff (!rst_n) ar_handshake && (axi_arsize == 3'd3));
+    cover_ar_narrow_16byte_w512 :
+    cover property (@(posedge clk) disable iff (!rst_n) ar_handshake && (axi_arsize == 3'd4));
+    cover_ar_narrow_32byte_w512 :
+    cover property (@(posedge clk) disable iff (!rst_n) ar_handshake && (axi_arsize == 3'd5));
+  end
+
+  // Wrap inside one line and INCR across 4 KB
+  function automatic logic wrap_in_line(logic [1:0] burst, logic [ADDR_W-1:0] addr, logic [LEN_W-1:0] len,
+                                        logic [2:0] size);
+    logic [ADDR_W-1:0] container;
+    container = ADDR_W'(int'(len) + 1) << size;
+    return (burst == AXI_BURST_WRAP) && (container <= ADDR_W'(LINE_BYTES))
+           && ((addr & (container - 1'b1)) != '0);
+  endfunction
+
+  function automatic logic incr_cross_4k(logic [1:0] burst, logic [ADDR_W-1:0] addr, logic [LEN_W-1:0] len,
+                                         logic [2:0] size);
+    logic [ADDR_W-1:0] first;
+    logic [ADDR_W-1:0] last;
+    first = (addr >> size) << size;
+    last  = first + (ADDR_W'(int'(len) + 1) << size) - 1'b1;
+    return (burst == AXI_BURST_INCR) && (first[ADDR_W-1:12] != last[ADDR_W-1:12]);
+  endfunction
+
+  logic wrap_in_line_now;
+  logic incr_cross_4k_now;
+
+  assign wrap_in_line_now  = (aw_handshake && wrap_in_line(axi_awburst, axi_awaddr, axi_awlen, axi_awsize))
+                          || (ar_handshake && wrap_in_line(axi_arburst, axi_araddr, axi_arlen, axi_arsize));
+  assign incr_cross_4k_now = (aw_handshake && incr_cross_4k(axi_awburst, axi_awaddr, axi_awlen, axi_awsize))
+                          || (ar_handshake && incr_cross_4k(axi_arburst, axi_araddr, axi_arlen, axi_arsize));
+
+  if (DATA_WIDTH == 256) begin : g_wrap_256
+    cover_wrap_in_line_w256 :
+    cover property (@(posedge clk) disable iff (!rst_n) wrap_in_line_now);
+  end
+
+  if (DATA_WIDTH == 512) begin : g_wrap_512
+    cover_wrap_in_line_w512 :
+    cover property (@(posedge clk) disable iff (!rst_n) wrap_in_line_now);
+  end
+
+  cover_incr_cross_4k :
+  cover property (@(posedge clk) disable iff (!rst_n) incr_cross_4k_now);
+  cover_aw_ar_one_line_one_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    aw_handshake && ar_handshake && (axi_awaddr[ADDR_W-1:6] == axi_araddr[ADDR_W-1:6]));
+
+  // R interleave under backpressure
+  // An R beat of another ID while the previous beat's burst is still open, with RREADY low
+  // at least once since that beat.
+  logic [ID_W-1:0] r_last_id_q;
+  logic            r_open_q;
+  logic            r_stalled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_last_id_q <= '0;
+      r_open_q    <= 1'b0;
+      r_stalled_q <= 1'b0;
+    end else if (r_handshake) begin
+      r_last_id_q <= axi_rid;
+      r_open_q    <= !axi_rlast;
+      r_stalled_q <= 1'b0;
+    end else if (axi_rvalid) begin
+      r_stalled_q <= 1'b1;
+    end
+  end
+
+  cover_r_interleave_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    r_handshake && r_open_q && r_stalled_q && (axi_rid != r_last_id_q));
+
+  // Fabric opcodes and statuses
+  cover_opcode_read_snapshot :
+  cover property (@(posedge clk) disable iff (!rst_n) fab_txreq_rd_valid && (fab_txreq_rd.opcode == FAB_RD_SNAPSHOT));
+  cover_opcode_read_nosnoop :
+  cover property (@(posedge clk) disable iff (!rst_n) fab_txreq_rd_valid && (fab_txreq_rd.opcode == FAB_RD_NOSNOOP));
+  cover_opcode_write_full :
+  cover property (@(posedge clk) disable iff (!rst_n) fab_txreq_wr_valid && (fab_txreq_wr.opcode == FAB_WR_FULL));
+  cover_opcode_write_partial :
+  cover property (@(posedge clk) disable iff (!rst_n) fab_txreq_wr_valid && (fab_txreq_wr.opcode == FAB_WR_PARTIAL));
+  cover_opcode_write_nosnoop :
+  cover property (@(posedge clk) disable iff (!rst_n) fab_txreq_wr_valid && (fab_txreq_wr.opcode == FAB_WR_NOSNOOP));
+
+  logic completion_in;
+
+  assign completion_in = fab_rxrsp_valid && (fab_rxrsp.kind == FAB_COMPLETION);
+
+  cover_completion_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) completion_in && (fab_rxrsp.status == FAB_OK));
+  cover_completion_data_error :
+  cover property (@(posedge clk) disable iff (!rst_n) completion_in && (fab_rxrsp.status == FAB_DATA_ERR));
+  cover_completion_nondata_error :
+  cover property (@(posedge clk) disable iff (!rst_n) completion_in && (fab_rxrsp.status == FAB_NONDATA_ERR));
+  cover_read_flit_ok :
+  cover property (@(posedge clk) disable iff (!rst_n) fab_rxdat_valid && (fab_rxdat.status == FAB_OK));
+  cover_read_flit_data_error :
+  cover property (@(posedge clk) disable iff (!rst_n) fab_rxdat_valid && (fab_rxdat.status == FAB_DATA_ERR));
+  cover_read_flit_nondata_error :
+  cover property (@(posedge clk) disable iff (!rst_n) fab_rxdat_valid && (fab_rxdat.status == FAB_NONDATA_ERR));
+
+  // Reset with work at the home
+  // Lines blocked at the home are write completions not yet acknowledged, and reserved credits
+  // are retries not yet resent.
+  logic [COUNT_W-1:0] home_blocked;
+  logic [COUNT_W-1:0] home_reserved;
+  logic               home_holds_both_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      home_blocked  <= '0;
+      home_reserved <= '0;
+    end else begin
+      home_blocked  <= home_blocked + COUNT_W'(completion_in && (int'(fab_rxrsp.tag) < NUM_WR_TRACKERS))
+                     - COUNT_W'(fab_txrsp_valid);
+      home_reserved <= home_reserved + COUNT_W'(fab_rxrsp_valid && (fab_rxrsp.kind == FAB_RETRY))
+                     - COUNT_W'(fab_txreq_rd_valid && fab_txreq_rd.reserved)
+                     - COUNT_W'(fab_txreq_wr_valid && fab_txreq_wr.reserved);
+    end
+  end
+
+  // This flag has no reset, so it still holds the last cycle before a reset while rst_n is
+  // low. The cover is sampled in reset and has no disable clause for that reason.
+  initial home_holds_both_q = 1'b0;
+
+  always @(posedge clk) begin
+    home_holds_both_q <= rst_n && (home_blocked != '0) && (home_reserved != '0);
+  end
+
+  cover_reset_with_home_state :
+  cover property (@(posedge clk) !rst_n && home_holds_both_q);
+
 endmodule
 
 bind mkc_iocu mkc_iocu_checker #(

@@ -547,32 +547,110 @@ module mkc_order_engine_checker
     ack_stream        = wr_stream_q[oe_all_ack_q.tag];
   end
 
-  c_alloc_at_retire :
+  cover_alloc_at_retire :
   cover property (@(posedge clk) disable iff (!rst_n) alloc_meets_retire);
-  c_alloc_at_pick :
+  cover_alloc_at_pick :
   cover property (@(posedge clk) disable iff (!rst_n) alloc_meets_pick);
-  c_snapshot_at_completion :
+  cover_snapshot_at_completion :
   cover property (@(posedge clk) disable iff (!rst_n) snapshot_meets_completion);
-  c_fence_full_read_waits :
+  cover_fence_full_read_waits :
   cover property (@(posedge clk) disable iff (!rst_n) (&fence_valid_q) && (strict_level != '0));
-  c_strict_commits_back_to_back :
+  cover_strict_commits_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n)
     ack_strict_commit ##1 (ack_strict_commit && (ack_stream == $past(
       ack_stream
   ))));
-  c_commit_abort_alternate :
+  cover_commit_abort_alternate :
   cover property (@(posedge clk) disable iff (!rst_n)
     (oe_all_ack_q.valid && oe_all_ack_q.commit) ##1 (oe_all_ack_q.valid && !oe_all_ack_q.commit)
     ##1 (oe_all_ack_q.valid && oe_all_ack_q.commit));
-  c_lookup_at_tail_leave :
+  cover_lookup_at_tail_leave :
   cover property (@(posedge clk) disable iff (!rst_n) lookup_meets_leaving_tail);
-  c_write_and_read_one_line :
+  cover_write_and_read_one_line :
   cover property (@(posedge clk) disable iff (!rst_n) same_cycle_line);
-  c_relaxed_behind_strict :
+  cover_relaxed_behind_strict :
   cover property (@(posedge clk) disable iff (!rst_n) strict_push && fe_all_rburst_alloc.relaxed);
-  c_abort_meets_strict_push :
+  cover_abort_meets_strict_push :
   cover property (@(posedge clk) disable iff (!rst_n)
     cu_all_abort.valid && strict_push && (fe_all_rburst_alloc.stream == cu_all_abort.stream));
+
+  // FAILURE CORNERS
+  logic relaxed_ok_at_failure;
+  logic fail_after_younger_done;
+
+  always_comb begin
+    relaxed_ok_at_failure   = 1'b0;
+    fail_after_younger_done = 1'b0;
+    for (int unsigned k = 0; k < NW; k++) begin
+      if (failed_shown[k]) begin
+        logic has_younger;
+        logic younger_open;
+        has_younger  = 1'b0;
+        younger_open = 1'b0;
+        for (int unsigned j = 0; j < NW; j++) begin
+          if (older_live(k, j) && !picked_q[j]) begin
+            has_younger = 1'b1;
+            younger_open |= ~(wt_oe_cmp_ok_vec[j] | wt_oe_abort_ack_vec[j]);
+            relaxed_ok_at_failure |= wr_relaxed_q[j] & wt_oe_cmp_ok_vec[j];
+          end
+        end
+        fail_after_younger_done |= has_younger & ~younger_open;
+      end
+    end
+  end
+
+  cover_relaxed_ok_at_older_failure :
+  cover property (@(posedge clk) disable iff (!rst_n) relaxed_ok_at_failure);
+  cover_fail_after_younger_completed :
+  cover property (@(posedge clk) disable iff (!rst_n) fail_after_younger_done);
+
+  // SAME-LINE CHAIN
+  // A dead write with a live write of another stream ahead of it on its line and one of a
+  // third stream behind it.
+  logic chain_middle_dead;
+
+  always_comb begin
+    chain_middle_dead = 1'b0;
+    for (int unsigned k = 0; k < NW; k++) begin
+      if (wr_live_q[k] && wr_dead_q[k]) begin
+        logic        has_older;
+        mkc_stream_t older_stream;
+        has_older    = 1'b0;
+        older_stream = '0;
+        for (int unsigned j = 0; j < NW; j++) begin
+          if (wr_live_q[j] && (wr_line_addr_q[j] == wr_line_addr_q[k])
+              && (wr_stream_q[j] != wr_stream_q[k]) && (seq_q[j] < seq_q[k])) begin
+            has_older    = 1'b1;
+            older_stream = wr_stream_q[j];
+          end
+        end
+        for (int unsigned m = 0; m < NW; m++) begin
+          if (has_older && wr_live_q[m] && (wr_line_addr_q[m] == wr_line_addr_q[k])
+              && (wr_stream_q[m] != wr_stream_q[k]) && (wr_stream_q[m] != older_stream)
+              && (seq_q[m] > seq_q[k])) begin
+            chain_middle_dead = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  cover_same_line_chain_middle_contained :
+  cover property (@(posedge clk) disable iff (!rst_n) chain_middle_dead);
+
+  // FULL POOLS AND ACKNOWLEDGE CREDIT
+  // With no acknowledge in its register, a low credit flag means the response counter is zero.
+  logic ack_waiting;
+
+  assign ack_waiting = |((wt_oe_cmp_ok_vec | wt_oe_abort_ack_vec) & ~picked_q);
+
+  cover_write_trackers_full :
+  cover property (@(posedge clk) disable iff (!rst_n) &wr_live_q);
+  cover_read_trackers_full :
+  cover property (@(posedge clk) disable iff (!rst_n) &rd_live_q);
+  cover_credit_zero_ack :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    !fp_oe_ack_credit_ok && !oe_all_ack_q.valid && ack_waiting);
 
 endmodule
 

@@ -25,6 +25,8 @@ module mkc_rd_tracker_checker
   input logic [NUM_RD_TRACKERS-1:0] oe_rt_blocked,
   input mkc_idx_event_t             rt_oe_release,
   input logic [NUM_RD_TRACKERS-1:0] rt_fp_req_vec,
+  input mkc_rx_dat_t                fp_rt_rx_dat,
+  input mkc_idx_event_t             cu_rt_timeout,
   input mkc_idx_t                   r_burst,          // burst entry of the beat on R
   input mkc_idx_event_t             read_done,        // last row of a line read from the buffer
   input mkc_idx_event_t             line_timeout,
@@ -262,6 +264,33 @@ module mkc_rd_tracker_checker
   assert property (p_id_tail_unique)
   else $error("two tail bursts for one ID");
 
+  // COVER POINTS
+  // One flit of a two-row line is in, so the next one is its last.
+  logic [NUM_RD_TRACKERS-1:0] first_flit_in_q;
+  logic                       timeout_flit_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_flit_in_q <= '0;
+    end else begin
+      if (fp_rt_rx_dat.valid) begin
+        first_flit_in_q[fp_rt_rx_dat.tag] <= 1'b1;
+      end
+      if (fe_all_rd_alloc.valid && fe_all_rd_alloc.has_tag) begin
+        first_flit_in_q[fe_all_rd_alloc.tag] <= 1'b0;
+      end
+    end
+  end
+
+  assign timeout_flit_now = fp_rt_rx_dat.valid && (fp_rt_rx_dat.tag == cu_rt_timeout.tag);
+
+  cover_rd_timeout_at_last_flit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cu_rt_timeout.valid && timeout_flit_now && ((ROWS == 1) || first_flit_in_q[cu_rt_timeout.tag]));
+  cover_rd_timeout_after_first_flit :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cu_rt_timeout.valid && !timeout_flit_now && first_flit_in_q[cu_rt_timeout.tag]);
+
 endmodule
 
 bind mkc_rd_tracker mkc_rd_tracker_checker #(
@@ -286,6 +315,8 @@ bind mkc_rd_tracker mkc_rd_tracker_checker #(
   .oe_rt_blocked          (oe_rt_blocked),
   .rt_oe_release          (rt_oe_release),
   .rt_fp_req_vec          (rt_fp_req_vec),
+  .fp_rt_rx_dat           (fp_rt_rx_dat),
+  .cu_rt_timeout          (cu_rt_timeout),
   .r_burst                (u_return.r_out.burst),
   .read_done              (rp_tt_read_done),
   .line_timeout           (tt_bt_timeout),

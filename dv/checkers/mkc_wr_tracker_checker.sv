@@ -25,6 +25,8 @@ module mkc_wr_tracker_checker
   input logic [NUM_WR_TRACKERS-1:0] wt_fp_req_vec,
   input logic [NUM_WR_TRACKERS-1:0] wt_fp_data_vec,
   input mkc_tag_event_t             fp_all_wr_req_sent,
+  input mkc_rx_req_t                fp_all_rx_req,
+  input mkc_rx_rsp_t                fp_all_rx_rsp,
   input mkc_idx_event_t             cu_wt_timeout,
   input logic [NUM_WR_TRACKERS-1:0] wt_cu_wait_vec
 );
@@ -412,15 +414,111 @@ module mkc_wr_tracker_checker
     cu_wt_timeout.valid |-> wait_vec[cu_wt_timeout.tag])
   else $error("timeout for tag %0d that is not waiting", cu_wt_timeout.tag);
 
+  // COVER SHADOW
+  // Grant, open retry, stream, age and relaxed bit of every tag, and the B mode of the last
+  // burst of every AXI ID.
+  tag_vec_t    tag_granted_q;
+  tag_vec_t    tag_retry_open_q;
+  tag_vec_t    tag_relaxed_q;
+  mkc_stream_t tag_stream_q [MAX_TRACKERS];
+  int unsigned tag_seq_q [MAX_TRACKERS];
+  int unsigned op_count_q;
+  logic        id_late_q [NUM_IDS];
+  logic        grant_now;
+  logic        retry_now;
+  logic        completion_now;
+
+  assign grant_now      = fp_all_rx_req.valid & (fp_all_rx_req.kind == FAB_DBGRANT) & ~fp_all_rx_req.is_read;
+  assign retry_now      = fp_all_rx_rsp.valid & (fp_all_rx_rsp.kind == FAB_RETRY) & ~fp_all_rx_rsp.is_read;
+  assign completion_now = fp_all_rx_rsp.valid & (fp_all_rx_rsp.kind == FAB_COMPLETION)
+                        & ~fp_all_rx_rsp.is_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_granted_q    <= '0;
+      tag_retry_open_q <= '0;
+      op_count_q       <= 0;
+    end else begin
+      if (grant_now) begin
+        tag_granted_q[fp_all_rx_req.tag] <= 1'b1;
+      end
+      if (retry_now) begin
+        tag_retry_open_q[fp_all_rx_rsp.tag] <= 1'b1;
+      end
+      if (completion_now) begin
+        tag_retry_open_q[fp_all_rx_rsp.tag] <= 1'b0;
+      end
+      if (fe_all_wr_alloc.valid && fe_all_wr_alloc.has_tag) begin
+        tag_granted_q[fe_all_wr_alloc.tag]    <= 1'b0;
+        tag_retry_open_q[fe_all_wr_alloc.tag] <= 1'b0;
+        op_count_q                            <= op_count_q + 1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fe_all_wr_alloc.valid && fe_all_wr_alloc.has_tag) begin
+      tag_relaxed_q[fe_all_wr_alloc.tag] <= fe_all_wr_alloc.relaxed;
+      tag_stream_q[fe_all_wr_alloc.tag]  <= fe_all_wr_alloc.stream;
+      tag_seq_q[fe_all_wr_alloc.tag]     <= op_count_q;
+    end
+    if (fe_all_wburst_alloc.valid) begin
+      id_late_q[fe_all_wburst_alloc.id] <= fe_all_wburst_alloc.b_late;
+    end
+  end
+
+  // COVER POINTS
+  logic retry_older_than_done;
+  logic mode_change_open_id;
+
+  always_comb begin
+    retry_older_than_done = 1'b0;
+    for (int unsigned i = 0; i < NUM_WR_TRACKERS; i++) begin
+      if (tag_live_q[i] && tag_retry_open_q[i]) begin
+        for (int unsigned j = 0; j < NUM_WR_TRACKERS; j++) begin
+          if (cmp_ok_vec[j] && !tag_relaxed_q[j] && (tag_stream_q[j] == tag_stream_q[i])
+              && (tag_seq_q[j] > tag_seq_q[i])) begin
+            retry_older_than_done = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign mode_change_open_id = fe_all_wburst_alloc.valid
+                             && (id_alloc_seq_q[fe_all_wburst_alloc.id] != id_b_seq_q[fe_all_wburst_alloc.id])
+                             && (id_late_q[fe_all_wburst_alloc.id] != fe_all_wburst_alloc.b_late);
+
+  cover_aborted_write_resent :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fp_all_wr_req_sent.valid && fp_all_wr_req_sent.resend && tag_aborted_q[fp_all_wr_req_sent.tag]);
+  cover_wr_timeout_at_completion :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cu_wt_timeout.valid && completion_now && (fp_all_rx_rsp.tag == cu_wt_timeout.tag));
+  cover_wr_timeout_before_grant :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cu_wt_timeout.valid && tag_sent_q[cu_wt_timeout.tag] && !tag_granted_q[cu_wt_timeout.tag]);
+  cover_drop_waits_for_data :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (tag_live_q & tag_aborted_q & ~tag_wline_q & ~tag_sent_q) != '0);
+  cover_drop_waits_for_predecessor :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (tag_live_q & tag_aborted_q & tag_wline_q & ~tag_sent_q & blocked_vec) != '0);
+  cover_retry_older_than_completed :
+  cover property (@(posedge clk) disable iff (!rst_n) retry_older_than_done);
+  cover_early_late_one_id :
+  cover property (@(posedge clk) disable iff (!rst_n) mode_change_open_id);
+
   // UNUSED FIELDS
   logic unused_fields;
   assign unused_fields = ^{fe_all_wburst_alloc.relaxed,
                            fe_all_wburst_alloc.nosnoop,
                            fe_all_wr_alloc.line_addr,
-                           fe_all_wr_alloc.stream,
-                           fe_all_wr_alloc.relaxed,
                            fe_all_wr_alloc.nosnoop,
-                           fe_wt_wline.full};
+                           fe_wt_wline.full,
+                           fp_all_rx_req.slice,
+                           fp_all_rx_rsp.status,
+                           fp_all_rx_rsp.slice};
 
 endmodule
 
@@ -448,6 +546,8 @@ bind mkc_wr_tracker mkc_wr_tracker_checker #(
   .wt_fp_req_vec        (wt_fp_req_vec),
   .wt_fp_data_vec       (wt_fp_data_vec),
   .fp_all_wr_req_sent   (fp_all_wr_req_sent),
+  .fp_all_rx_req        (fp_all_rx_req),
+  .fp_all_rx_rsp        (fp_all_rx_rsp),
   .cu_wt_timeout        (cu_wt_timeout),
   .wt_cu_wait_vec       (wt_cu_wait_vec)
 );
