@@ -167,40 +167,85 @@ Every configuration runs the top-level tests. The configurations are named in
 Cover points
 ============
 
-Each of these must be hit in the regression. They are written as cover
-properties in the bound checkers.
+Each point is a named cover property in the checker bound to the unit that
+sees it, and each must be hit at least once in the regression. A point counts
+as hit when any instance hits it in any run of any configuration, so a point
+that exists at one data width only is hit in a configuration of that width.
+Verilator does not check the sequence operators ``or``, ``within`` and
+``[->N]``, so every point is a plain condition, or a short ``##1`` chain, over
+registered helper signals.
 
-* A write allocates in the cycle an older write of its stream retires.
+Ordering engine:
+
+* A write allocates in the cycle an older write of its stream retires, and in
+  the cycle one is picked.
 * A strict read snapshots its fence in the cycle a write it would wait on
   completes or retires.
 * The fence queue is full and a strict read waits in the FIFO.
 * Strict writes of one stream commit in consecutive cycles.
 * Commit and abort picks alternate.
-* A credit grant arrives before its retry, and a retry before its grant.
-* A retry finds an unmatched credit grant and is resent at once.
-* A request of an aborted write is resent.
-* A timeout fires in the cycle its completion or last flit arrives.
-* A write times out before its grant, and a read times out with a flit
-  already in.
-* An abort broadcast marks an op in the cycle it is split.
-* A dropped write waits for its W data, and one waits for its predecessor.
-* A three-deep same-line chain spans three streams and the middle one is
-  contained.
-* An AW and an AR on one line are accepted in one cycle.
+* A new op looks up its line in the cycle the tail of that line leaves.
+* A write and a read of one line are allocated in one cycle.
+* A relaxed read burst joins the strict FIFO behind a fenced burst of its ID.
+* A strict read enters the fence FIFO in the abort cycle of its stream.
 * A relaxed younger write holds an OK completion when an older write fails.
-* A failure arrives after every younger write of the stream has completed.
-* A second failure arrives in a CONTAINED stream.
-* A stream is re-enabled with reads in flight, and with a marked burst still
-  being split.
-* A partial write has a double-bit error in an enabled chunk, and one in a
-  chunk with no strobed byte.
+* A write fails after every younger write of its stream has completed.
+* A three-deep same-line chain spans three streams and the middle write is
+  aborted by containment.
+* Every write tracker is live, and every read tracker is live.
+* An acknowledge waits while the response credit counter is zero.
+
+Trackers:
+
+* A request of an aborted write is resent.
+* A write times out in the cycle its completion arrives, and a read in the
+  cycle its last flit arrives.
+* A write times out before its grant, and a read times out with one flit of
+  its line already in.
+* A dropped write waits for its W data, and one waits for its predecessor on
+  the line.
+* A retried write is older than strict writes of its stream that already hold
+  OK completions.
+* A write burst allocates in the other B mode while an older burst of its ID
+  still waits for its B.
+
+Fabric port:
+
+* A credit grant arrives after its retry, and one arrives before its retry.
+* A retry finds an unmatched credit grant and its resend follows in the next
+  cycle.
+* The write lane, read lane and data credit counters each reach zero with
+  work waiting.
+
+Front end:
+
+* An abort broadcast marks an op in the cycle it is split.
+* An abort reaches a burst that has been accepted but has not started to
+  split.
+* A stream is re-enabled while a marked burst of it is still being split.
+* A partial line is read from the write buffer with a double-bit error in a
+  strobed chunk, and a line is read with one in a chunk with no strobed byte.
+
+Containment:
+
+* Every stream state transition: NORMAL to CONTAINED, NORMAL to DRAINING,
+  DRAINING to CONTAINED, CONTAINED to NORMAL and DRAINING to NORMAL.
+* A failure arrives in a CONTAINED stream.
+* A stream is re-enabled while it has reads in flight.
+* A log record is lost, and a log pop meets a new record.
+
+Ports:
+
+* Every burst type (FIXED, INCR and WRAP) is accepted on AW and on AR.
+* Every narrow size is accepted on AW and on AR, 1 to 16 bytes at 256 bits
+  and 1 to 32 bytes at 512 bits.
 * A WRAP burst wraps inside one line, at both widths.
-* A FIXED burst, and an INCR burst crossing 4 KB.
+* An INCR burst crosses 4 KB.
+* An AW and an AR on one line are accepted in one cycle.
 * R beats of different IDs interleave under RREADY backpressure.
-* Early and late bursts of one ID alternate.
-* The log overflows, and a log pop meets a new record.
-* Every TX credit counter reaches zero with work waiting.
-* Reset arrives with lines blocked and credits reserved at the home.
+* Every request opcode is sent, and every completion and read flit status
+  (OK, data error, non-data error) is received.
+* Reset arrives while the home holds blocked lines and reserved credits.
 
 Requirements and tests
 ======================
