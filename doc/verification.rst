@@ -200,8 +200,8 @@ Trackers:
 * A request of an aborted write is resent.
 * A write times out in the cycle its completion arrives, and a read in the
   cycle its last flit arrives.
-* A write times out before its grant, and a read times out with one flit of
-  its line already in.
+* A write times out before its grant, and, at 256 bits, a read times out
+  with one flit of its line already in.
 * A dropped write waits for its W data, and one waits for its predecessor on
   the line.
 * A retried write is older than strict writes of its stream that already hold

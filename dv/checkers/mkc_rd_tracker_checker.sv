@@ -287,9 +287,11 @@ module mkc_rd_tracker_checker
   cover_rd_timeout_at_last_flit :
   cover property (@(posedge clk) disable iff (!rst_n)
     cu_rt_timeout.valid && timeout_flit_now && ((ROWS == 1) || first_flit_in_q[cu_rt_timeout.tag]));
-  cover_rd_timeout_after_first_flit :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    cu_rt_timeout.valid && !timeout_flit_now && first_flit_in_q[cu_rt_timeout.tag]);
+  if (ROWS > 1) begin : g_two_rows
+    cover_rd_timeout_after_first_flit :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      cu_rt_timeout.valid && !timeout_flit_now && first_flit_in_q[cu_rt_timeout.tag]);
+  end
 
 endmodule
 
