@@ -561,7 +561,8 @@ module mkc_axi_frontend_checker
   always_comb begin
     reenabled_now = '0;
     for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
-      reenabled_now[s] = (state_last_q[s] != STREAM_NORMAL) && (cu_all_stream_state[s] == STREAM_NORMAL);
+      reenabled_now[s] = (state_last_q[s] != STREAM_NORMAL)
+                         && (cu_all_stream_state[s] == STREAM_NORMAL);
     end
 
     op_marked_at_split = cu_all_abort.valid

@@ -242,18 +242,22 @@ module mkc_containment_checker
     failure_in_contained = 1'b0;
     reenable_reads_busy  = 1'b0;
     for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
-      moved[0] |= (state_last_q[s] == STREAM_NORMAL) && (cu_all_stream_state[s] == STREAM_CONTAINED);
-      moved[1] |= (state_last_q[s] == STREAM_NORMAL) && (cu_all_stream_state[s] == STREAM_DRAINING);
-      moved[2] |= (state_last_q[s] == STREAM_DRAINING) && (cu_all_stream_state[s] == STREAM_CONTAINED);
-      moved[3] |= (state_last_q[s] == STREAM_CONTAINED) && (cu_all_stream_state[s] == STREAM_NORMAL);
-      moved[4] |= (state_last_q[s] == STREAM_DRAINING) && (cu_all_stream_state[s] == STREAM_NORMAL);
+      mkc_stream_state_e was;
+      mkc_stream_state_e now;
+      was = state_last_q[s];
+      now = cu_all_stream_state[s];
+      moved[0] |= (was == STREAM_NORMAL) && (now == STREAM_CONTAINED);
+      moved[1] |= (was == STREAM_NORMAL) && (now == STREAM_DRAINING);
+      moved[2] |= (was == STREAM_DRAINING) && (now == STREAM_CONTAINED);
+      moved[3] |= (was == STREAM_CONTAINED) && (now == STREAM_NORMAL);
+      moved[4] |= (was == STREAM_DRAINING) && (now == STREAM_NORMAL);
       reenable_reads_busy |= rg_cu_cmd.reenable[s] && rt_cu_stream_busy[s]
                              && (cu_all_stream_state[s] != STREAM_NORMAL);
     end
     for (int unsigned p = 0; p < FAIL_PORTS; p++) begin
-      if (wt_cu_fail[p].valid && (cu_all_stream_state[wt_cu_fail[p].stream[STREAM_IDX_W-1:0]] == STREAM_CONTAINED)) begin
-        failure_in_contained = 1'b1;
-      end
+      logic [STREAM_IDX_W-1:0] stream;
+      stream = wt_cu_fail[p].stream[STREAM_IDX_W-1:0];
+      failure_in_contained |= wt_cu_fail[p].valid && (cu_all_stream_state[stream] == STREAM_CONTAINED);
     end
   end
 

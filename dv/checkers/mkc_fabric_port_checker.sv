@@ -503,11 +503,14 @@ module mkc_fabric_port_checker
     (retry_grant_ahead && !port_credit_grant) ##1 any_resend);
 
   cover_credit_zero_wr_lane :
-  cover property (@(posedge clk) disable iff (!rst_n) (wr_lane_credit == '0) && (wt_fp_req_vec != '0));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (wr_lane_credit == '0) && (wt_fp_req_vec != '0));
   cover_credit_zero_rd_lane :
-  cover property (@(posedge clk) disable iff (!rst_n) (rd_lane_credit == '0) && (rt_fp_req_vec != '0));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (rd_lane_credit == '0) && (rt_fp_req_vec != '0));
   cover_credit_zero_data :
-  cover property (@(posedge clk) disable iff (!rst_n) (data_credit == '0) && (wt_fp_data_vec != '0));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (data_credit == '0) && (wt_fp_data_vec != '0));
 
 endmodule
 

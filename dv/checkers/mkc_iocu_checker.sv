@@ -336,17 +336,23 @@ module mkc_iocu_checker
 
   // Burst types
   cover_aw_burst_fixed :
-  cover property (@(posedge clk) disable iff (!rst_n) aw_handshake && (axi_awburst == AXI_BURST_FIXED));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    aw_handshake && (axi_awburst == AXI_BURST_FIXED));
   cover_aw_burst_incr :
-  cover property (@(posedge clk) disable iff (!rst_n) aw_handshake && (axi_awburst == AXI_BURST_INCR));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    aw_handshake && (axi_awburst == AXI_BURST_INCR));
   cover_aw_burst_wrap :
-  cover property (@(posedge clk) disable iff (!rst_n) aw_handshake && (axi_awburst == AXI_BURST_WRAP));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    aw_handshake && (axi_awburst == AXI_BURST_WRAP));
   cover_ar_burst_fixed :
-  cover property (@(posedge clk) disable iff (!rst_n) ar_handshake && (axi_arburst == AXI_BURST_FIXED));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ar_handshake && (axi_arburst == AXI_BURST_FIXED));
   cover_ar_burst_incr :
-  cover property (@(posedge clk) disable iff (!rst_n) ar_handshake && (axi_arburst == AXI_BURST_INCR));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ar_handshake && (axi_arburst == AXI_BURST_INCR));
   cover_ar_burst_wrap :
-  cover property (@(posedge clk) disable iff (!rst_n) ar_handshake && (axi_arburst == AXI_BURST_WRAP));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ar_handshake && (axi_arburst == AXI_BURST_WRAP));
 
   // Narrow sizes, per data width
   if (DATA_WIDTH == 256) begin : g_narrow_256
@@ -400,16 +406,16 @@ module mkc_iocu_checker
   end
 
   // Wrap inside one line and INCR across 4 KB
-  function automatic logic wrap_in_line(logic [1:0] burst, logic [ADDR_W-1:0] addr, logic [LEN_W-1:0] len,
-                                        logic [2:0] size);
+  function automatic logic wrap_in_line(logic [1:0] burst, logic [ADDR_W-1:0] addr,
+                                        logic [LEN_W-1:0] len, logic [2:0] size);
     logic [ADDR_W-1:0] container;
     container = ADDR_W'(int'(len) + 1) << size;
     return (burst == AXI_BURST_WRAP) && (container <= ADDR_W'(LINE_BYTES))
            && ((addr & (container - 1'b1)) != '0);
   endfunction
 
-  function automatic logic incr_cross_4k(logic [1:0] burst, logic [ADDR_W-1:0] addr, logic [LEN_W-1:0] len,
-                                         logic [2:0] size);
+  function automatic logic incr_cross_4k(logic [1:0] burst, logic [ADDR_W-1:0] addr,
+                                         logic [LEN_W-1:0] len, logic [2:0] size);
     logic [ADDR_W-1:0] first;
     logic [ADDR_W-1:0] last;
     first = (addr >> size) << size;
@@ -420,10 +426,12 @@ module mkc_iocu_checker
   logic wrap_in_line_now;
   logic incr_cross_4k_now;
 
-  assign wrap_in_line_now  = (aw_handshake && wrap_in_line(axi_awburst, axi_awaddr, axi_awlen, axi_awsize))
-                          || (ar_handshake && wrap_in_line(axi_arburst, axi_araddr, axi_arlen, axi_arsize));
-  assign incr_cross_4k_now = (aw_handshake && incr_cross_4k(axi_awburst, axi_awaddr, axi_awlen, axi_awsize))
-                          || (ar_handshake && incr_cross_4k(axi_arburst, axi_araddr, axi_arlen, axi_arsize));
+  assign wrap_in_line_now =
+      (aw_handshake && wrap_in_line(axi_awburst, axi_awaddr, axi_awlen, axi_awsize))
+      || (ar_handshake && wrap_in_line(axi_arburst, axi_araddr, axi_arlen, axi_arsize));
+  assign incr_cross_4k_now =
+      (aw_handshake && incr_cross_4k(axi_awburst, axi_awaddr, axi_awlen, axi_awsize))
+      || (ar_handshake && incr_cross_4k(axi_arburst, axi_araddr, axi_arlen, axi_arsize));
 
   if (DATA_WIDTH == 256) begin : g_wrap_256
     cover_wrap_in_line_w256 :
@@ -468,32 +476,43 @@ module mkc_iocu_checker
 
   // Fabric opcodes and statuses
   cover_opcode_read_snapshot :
-  cover property (@(posedge clk) disable iff (!rst_n) fab_txreq_rd_valid && (fab_txreq_rd.opcode == FAB_RD_SNAPSHOT));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fab_txreq_rd_valid && (fab_txreq_rd.opcode == FAB_RD_SNAPSHOT));
   cover_opcode_read_nosnoop :
-  cover property (@(posedge clk) disable iff (!rst_n) fab_txreq_rd_valid && (fab_txreq_rd.opcode == FAB_RD_NOSNOOP));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fab_txreq_rd_valid && (fab_txreq_rd.opcode == FAB_RD_NOSNOOP));
   cover_opcode_write_full :
-  cover property (@(posedge clk) disable iff (!rst_n) fab_txreq_wr_valid && (fab_txreq_wr.opcode == FAB_WR_FULL));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fab_txreq_wr_valid && (fab_txreq_wr.opcode == FAB_WR_FULL));
   cover_opcode_write_partial :
-  cover property (@(posedge clk) disable iff (!rst_n) fab_txreq_wr_valid && (fab_txreq_wr.opcode == FAB_WR_PARTIAL));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fab_txreq_wr_valid && (fab_txreq_wr.opcode == FAB_WR_PARTIAL));
   cover_opcode_write_nosnoop :
-  cover property (@(posedge clk) disable iff (!rst_n) fab_txreq_wr_valid && (fab_txreq_wr.opcode == FAB_WR_NOSNOOP));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fab_txreq_wr_valid && (fab_txreq_wr.opcode == FAB_WR_NOSNOOP));
 
   logic completion_in;
 
   assign completion_in = fab_rxrsp_valid && (fab_rxrsp.kind == FAB_COMPLETION);
 
   cover_completion_ok :
-  cover property (@(posedge clk) disable iff (!rst_n) completion_in && (fab_rxrsp.status == FAB_OK));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    completion_in && (fab_rxrsp.status == FAB_OK));
   cover_completion_data_error :
-  cover property (@(posedge clk) disable iff (!rst_n) completion_in && (fab_rxrsp.status == FAB_DATA_ERR));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    completion_in && (fab_rxrsp.status == FAB_DATA_ERR));
   cover_completion_nondata_error :
-  cover property (@(posedge clk) disable iff (!rst_n) completion_in && (fab_rxrsp.status == FAB_NONDATA_ERR));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    completion_in && (fab_rxrsp.status == FAB_NONDATA_ERR));
   cover_read_flit_ok :
-  cover property (@(posedge clk) disable iff (!rst_n) fab_rxdat_valid && (fab_rxdat.status == FAB_OK));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fab_rxdat_valid && (fab_rxdat.status == FAB_OK));
   cover_read_flit_data_error :
-  cover property (@(posedge clk) disable iff (!rst_n) fab_rxdat_valid && (fab_rxdat.status == FAB_DATA_ERR));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fab_rxdat_valid && (fab_rxdat.status == FAB_DATA_ERR));
   cover_read_flit_nondata_error :
-  cover property (@(posedge clk) disable iff (!rst_n) fab_rxdat_valid && (fab_rxdat.status == FAB_NONDATA_ERR));
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fab_rxdat_valid && (fab_rxdat.status == FAB_NONDATA_ERR));
 
   // Reset with work at the home
   // Lines blocked at the home are write completions not yet acknowledged, and reserved credits
@@ -507,8 +526,8 @@ module mkc_iocu_checker
       home_blocked  <= '0;
       home_reserved <= '0;
     end else begin
-      home_blocked  <= home_blocked + COUNT_W'(completion_in && (int'(fab_rxrsp.tag) < NUM_WR_TRACKERS))
-                     - COUNT_W'(fab_txrsp_valid);
+      home_blocked  <= home_blocked - COUNT_W'(fab_txrsp_valid)
+                     + COUNT_W'(completion_in && (int'(fab_rxrsp.tag) < NUM_WR_TRACKERS));
       home_reserved <= home_reserved + COUNT_W'(fab_rxrsp_valid && (fab_rxrsp.kind == FAB_RETRY))
                      - COUNT_W'(fab_txreq_rd_valid && fab_txreq_rd.reserved)
                      - COUNT_W'(fab_txreq_wr_valid && fab_txreq_wr.reserved);

@@ -428,8 +428,10 @@ module mkc_wr_tracker_checker
   logic        retry_now;
   logic        completion_now;
 
-  assign grant_now      = fp_all_rx_req.valid & (fp_all_rx_req.kind == FAB_DBGRANT) & ~fp_all_rx_req.is_read;
-  assign retry_now      = fp_all_rx_rsp.valid & (fp_all_rx_rsp.kind == FAB_RETRY) & ~fp_all_rx_rsp.is_read;
+  assign grant_now      = fp_all_rx_req.valid & (fp_all_rx_req.kind == FAB_DBGRANT)
+                        & ~fp_all_rx_req.is_read;
+  assign retry_now      = fp_all_rx_rsp.valid & (fp_all_rx_rsp.kind == FAB_RETRY)
+                        & ~fp_all_rx_rsp.is_read;
   assign completion_now = fp_all_rx_rsp.valid & (fp_all_rx_rsp.kind == FAB_COMPLETION)
                         & ~fp_all_rx_rsp.is_read;
 
@@ -486,7 +488,8 @@ module mkc_wr_tracker_checker
   end
 
   assign mode_change_open_id = fe_all_wburst_alloc.valid
-                             && (id_alloc_seq_q[fe_all_wburst_alloc.id] != id_b_seq_q[fe_all_wburst_alloc.id])
+                             && (id_alloc_seq_q[fe_all_wburst_alloc.id]
+                                 != id_b_seq_q[fe_all_wburst_alloc.id])
                              && (id_late_q[fe_all_wburst_alloc.id] != fe_all_wburst_alloc.b_late);
 
   cover_aborted_write_resent :
