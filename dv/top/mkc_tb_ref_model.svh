@@ -125,6 +125,7 @@ class mkc_tb_ref_model;
   int            stream_errors_possible[MAX_STREAMS];
   longint        reenables[MAX_STREAMS][$];
   line_poison_t  buffer_errors[int];                // chunks a test broke in the write buffer, by op
+  line_poison_t  read_buffer_errors[int];           // double-bit errors a test put in the read buffer, by op
 
   // statistics
   int            lines_committed;
@@ -566,6 +567,11 @@ class mkc_tb_ref_model;
       if (user != '0) begin
         mkc_tb_error($sformatf("RUSER 0x%0h on an OKAY beat of %s", user, op.describe()));
       end
+      if (read_buffer_row_errors(op, row) != '0) begin
+        mkc_tb_error($sformatf(
+                     "R OKAY for %s, row %0d has a read buffer double-bit error", op.describe(), row
+                     ));
+      end
       if (op.row_status[row] != FAB_OK || row_poison(op, row) != '0) begin
         if (op.match_unique) begin
           mkc_tb_error(
@@ -611,6 +617,10 @@ class mkc_tb_ref_model;
       end
       return;
     end
+    if (op.rows_from_home[row] && read_buffer_row_errors(op, row) != '0) begin
+      check_read_buffer_beat(op, row, data, user, all_ones);
+      return;
+    end
     if (flit_error) begin
       if (op.row_status[row] != FAB_OK && user != all_ones) begin
         mkc_tb_error($sformatf(
@@ -633,6 +643,41 @@ class mkc_tb_ref_model;
     if (!op.match_unique && line_had_error(op)) return;
     mkc_tb_error($sformatf("R SLVERR for %s (RUSER 0x%0h), no error expected", op.describe(), user
                  ));
+  endfunction
+
+  function beat_poison_t read_buffer_row_errors(mkc_tb_line_op op, int row);
+    int chunks = cfg.row_bytes / 8;
+    if (!read_buffer_errors.exists(op.uid)) return '0;
+    return beat_poison_t'((read_buffer_errors[op.uid] >> (row * chunks)) & ((1 << chunks) - 1));
+  endfunction
+
+  // The bad chunks join the row's poison in RUSER, and the other chunks carry the received data.
+  function void check_read_buffer_beat(mkc_tb_line_op op, int row, beat_data_t data,
+                                       beat_poison_t user, beat_poison_t all_ones);
+    beat_poison_t broken   = read_buffer_row_errors(op, row);
+    beat_poison_t expected = (op.row_status[row] != FAB_OK) ? all_ones : row_poison(op, row) | broken;
+    beat_data_t   sent     = beat_data_t'(op.row_data >> (row * cfg.row_bytes * 8));
+    if (user != expected) begin
+      mkc_tb_error($sformatf(
+                   "RUSER 0x%0h for row %0d of %s with read buffer errors in chunks 0x%0h, expected 0x%0h",
+                   user,
+                   row,
+                   op.describe(),
+                   broken,
+                   expected
+                   ));
+    end
+    for (int chunk = 0; chunk < cfg.row_bytes / 8; chunk++) begin
+      if (broken[chunk] || data[chunk*64+:64] === sent[chunk*64+:64]) continue;
+      mkc_tb_error($sformatf(
+                   "RDATA chunk %0d of row %0d of %s is 0x%016h, the home sent 0x%016h",
+                   chunk,
+                   row,
+                   op.describe(),
+                   data[chunk*64+:64],
+                   sent[chunk*64+:64]
+                   ));
+    end
   endfunction
 
   function beat_poison_t row_poison(mkc_tb_line_op op, int row);

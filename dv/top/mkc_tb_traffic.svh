@@ -6,6 +6,12 @@ typedef enum int {
   TRAFFIC_MIXED
 } mkc_tb_pattern_e;
 
+typedef enum int {
+  STROBE_FULL,
+  STROBE_SPARSE,
+  STROBE_EMPTY
+} mkc_tb_strobe_e;
+
 class mkc_tb_traffic;
   mkc_tb_config     cfg;
   mkc_tb_observer   observer;
@@ -215,6 +221,48 @@ class mkc_tb_traffic;
     burst.addr     = line << OFFSET_W;
     burst.len      = lines * cfg.rows_per_line - 1;
     burst.split(cfg.row_bytes, next_op_uid);
+    return burst;
+  endfunction
+
+  // DIRECTED SHAPES
+  // A burst of the given shape. Write strobes cover the active lanes (STROBE_FULL), a random
+  // part of them (STROBE_SPARSE) or nothing (STROBE_EMPTY), and poison_percent of the beats
+  // carry random WUSER bits.
+  function mkc_tb_burst make_shaped(bit is_write, int stream, int id, longint addr, int len, int size,
+                                    int kind, bit relaxed, bit nosnoop, int strobes = STROBE_FULL,
+                                    int poison_percent = 0);
+    mkc_tb_burst burst = new(next_burst_uid++);
+    burst.is_write = is_write;
+    burst.stream   = stream;
+    burst.id       = id;
+    burst.relaxed  = relaxed;
+    burst.nosnoop  = nosnoop;
+    burst.kind     = kind;
+    burst.size     = size;
+    burst.addr     = addr;
+    burst.len      = len;
+    if (!is_write) begin
+      burst.split(cfg.row_bytes, next_op_uid);
+      return burst;
+    end
+    fill_write_data(burst, 1);
+    foreach (burst.wstrb[beat]) begin
+      if (strobes == STROBE_EMPTY) begin
+        burst.wstrb[beat] = '0;
+      end else if (strobes == STROBE_SPARSE) begin
+        beat_strb_t sparse;
+        for (int word = 0; word < 2; word++) sparse[word*32+:32] = $urandom();
+        burst.wstrb[beat] &= sparse;
+      end
+      burst.wuser[beat] = mkc_tb_percent(poison_percent) ?
+          beat_poison_t'($urandom_range(1, (1 << (cfg.row_bytes / 8)) - 1)) : '0;
+    end
+    foreach (burst.ops[position]) begin
+      burst.ops[position].data   = '0;
+      burst.ops[position].mask   = '0;
+      burst.ops[position].poison = '0;
+    end
+    burst.merge_write_data(cfg.row_bytes);
     return burst;
   endfunction
 

@@ -68,6 +68,7 @@ function automatic void configure_test();
     end
     "rand_errors", "retry_older", "fail_after_completed", "timeout_race", "reenable_reads",
     "drain_reenable", "relaxed_fence", "wbuf_ded", "unsplit_at_failure": configure_error_test();
+    "rbuf_errors", "axi_bursts", "axi_limits", "regs_walk", "log_full": configure_axi_test();
     default: ;
   endcase
 endfunction
@@ -109,6 +110,12 @@ task automatic run_test();
     "log_events":        test_log_balance(1);
     "log_overflow_saturate": test_log_overflow_saturate();
     "stream_idle":       test_stream_idle();
+    "rbuf_errors":       test_rbuf_errors();
+    "axi_bursts":        test_axi_bursts();
+    "axi_limits":        test_axi_limits();
+    "regs_walk":         test_regs_walk();
+    "log_full":          test_log_full();
+    "int_mask_reserved": test_int_mask_reserved();
     default: mkc_tb_error($sformatf("unknown test %s", cfg.test));
   endcase
 endtask
@@ -525,3 +532,4 @@ endtask
 
 `include "tb_iocu_tests_errors.svh"
 `include "tb_iocu_tests_mutants.svh"
+`include "tb_iocu_tests_axi.svh"
