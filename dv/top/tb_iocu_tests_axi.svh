@@ -307,8 +307,33 @@ task automatic axi_settle();
   while (traffic.aw_queue.size() > 6 || traffic.ar_queue.size() > 6) wait_cycles(4);
 endtask
 
+// The line op examples of the interface document, through the model's own split.
+function automatic void check_split_examples();
+  longint addresses[4] = '{48'h1030, 48'h2050, 48'h3008, 48'h4010};
+  int     kinds[4]     = '{AXI_INCR, AXI_WRAP, AXI_WRAP, AXI_FIXED};
+  int     sizes[4]     = '{4, 4, 3, 4};
+  int     lens[4]      = '{7, 7, 3, 3};
+  string  expected[4]  = '{"0x1000:1 0x1040:4 0x1080:3", "0x2040:3 0x2000:4 0x2040:1",
+                           "0x3000:3 0x3000:1", "0x4000:4"};
+  foreach (addresses[index]) begin
+    mkc_tb_burst burst = traffic.make_shaped(0, 0, 0, addresses[index], lens[index], sizes[index],
+                                             kinds[index], 0, 0);
+    string       seen  = "";
+    foreach (burst.ops[position]) begin
+      mkc_tb_line_op op = burst.ops[position];
+      seen = {seen, (position > 0) ? " " : "", $sformatf(
+              "0x%0h:%0d", op.line_addr << OFFSET_W, op.last_beat - op.first_beat + 1)};
+    end
+    if (seen != expected[index]) begin
+      mkc_tb_error($sformatf("line ops of %s are %s, expected %s", burst.describe(), seen,
+                             expected[index]));
+    end
+  end
+endfunction
+
 task automatic test_axi_bursts();
   int largest = traffic.max_size();
+  check_split_examples();
   start_up();
   axi_monitor_stop = 0;
   fork
@@ -735,6 +760,17 @@ task automatic test_log_full();
   expect_read(int'(REG_COUNTER_BASE) + 4 * int'(EVT_DEV_POISON), lines, 0,
               "COUNTER after empty pops");
 
+  // pops racing the records of a second poisoned burst
+  burst = traffic.make_shaped(1, stream, 10'h156, axi_lines(lines) << OFFSET_W,
+                              lines * cfg.rows_per_line - 1, traffic.max_size(), AXI_INCR, 0, 0,
+                              STROBE_FULL, 100);
+  traffic.aw_queue.push_back(burst);
+  while (burst.resp_cycle < 0 && !test_done) begin
+    read_register(int'(REG_LOG_STATUS), value);
+    if (value[0]) reg_pop("racing pops", record);
+  end
+  wait_quiet();
+  drain_log();
   check_counters();
 endtask
 
