@@ -64,6 +64,12 @@ typedef enum int {
   RBUF_MIXED_DOUBLE
 } mkc_tb_rbuf_flip_e;
 
+typedef enum int {
+  FLIT_CLEAN,
+  FLIT_POISON,
+  FLIT_ERROR
+} mkc_tb_flit_e;
+
 int rbuf_injections;
 
 task automatic test_rbuf_errors();
@@ -78,8 +84,10 @@ task automatic test_rbuf_errors();
         rbuf_case(round++, kind, row, narrow, 0);
       end
     end
-    rbuf_case(round++, RBUF_DATA_DOUBLE, row, narrow, 1);
-    rbuf_case(round++, RBUF_MIXED_DOUBLE, row, narrow, 1);
+    rbuf_case(round++, RBUF_DATA_DOUBLE, row, narrow, FLIT_POISON);
+    rbuf_case(round++, RBUF_MIXED_DOUBLE, row, narrow, FLIT_POISON);
+    rbuf_case(round++, RBUF_DATA_DOUBLE, row, narrow, FLIT_ERROR);
+    rbuf_case(round++, RBUF_DATA_SINGLE, row, narrow, FLIT_ERROR);
   end
   drain_log();
   clear_interrupts();
@@ -91,7 +99,7 @@ task automatic test_rbuf_errors();
 `endif
 endtask
 
-task automatic rbuf_case(int round, int kind, int row, bit narrow, bit poisoned);
+task automatic rbuf_case(int round, int kind, int row, bit narrow, int flit);
   int            chunks_per_row = cfg.row_bytes / 8;
   int            chunk  = mkc_tb_range(0, chunks_per_row - 1);
   int            other  = (chunk + mkc_tb_range(1, chunks_per_row - 1)) % chunks_per_row;
@@ -118,7 +126,8 @@ task automatic rbuf_case(int round, int kind, int row, bit narrow, bit poisoned)
   string         name = $sformatf("round %0d (flip %0d, row %0d)", round, kind, row);
 
   if (narrow) name = {name, " narrow"};
-  if (poisoned) name = {name, " poisoned"};
+  if (flit == FLIT_POISON) name = {name, " poisoned"};
+  if (flit == FLIT_ERROR) name = {name, " error status"};
   case (kind)
     RBUF_CHECK_SINGLE: bit_a = DATA_WIDTH + chunk * 8 + mkc_tb_range(0, 7);
     RBUF_TWO_SINGLES:  bit_b = other * 64 + mkc_tb_range(0, 63);
@@ -145,11 +154,13 @@ task automatic rbuf_case(int round, int kind, int row, bit narrow, bit poisoned)
     ref_model.read_buffer_errors[op.uid] = line_poison_t'(1) << (row * chunks_per_row + chunk);
   end
 
-  if (poisoned) cfg.rd_poison_permille = 1000;
+  if (flit == FLIT_POISON) cfg.rd_poison_permille = 1000;
+  if (flit == FLIT_ERROR) cfg.rd_error_permille = 1000;
   u_dut.u_ram_inject.mkc_tb_inject_rbuf(-1, row, bit_a, bit_b);
   traffic.ar_queue.push_back(burst);
   while (op.req_cycle < 0 && !test_done) wait_cycles(1);
   cfg.rd_poison_permille = 0;
+  cfg.rd_error_permille  = 0;
   wait_quiet();
 
   if (u_dut.u_ram_inject.mkc_tb_rbuf_injected() != flips_before + 1 ||
@@ -158,7 +169,7 @@ task automatic rbuf_case(int round, int kind, int row, bit narrow, bit poisoned)
     return;
   end
   rbuf_injections++;
-  if (op.rerror != (double_error || poisoned)) begin
+  if (op.rerror != (double_error || flit != FLIT_CLEAN)) begin
     mkc_tb_error($sformatf("%s: the read %s", name, op.rerror ? "answered SLVERR" :
                                                   "answered OKAY on every beat"));
   end
@@ -178,7 +189,7 @@ task automatic rbuf_case(int round, int kind, int row, bit narrow, bit poisoned)
                            sec_before, value));
   end
   read_register(stream_block(stream) + int'(SREG_ERR_COUNT), value);
-  if (value != errors_before + (double_error ? beats_in_row : 0) + (poisoned ? 1 : 0)) begin
+  if (value != errors_before + (double_error ? beats_in_row : 0) + (flit != FLIT_CLEAN)) begin
     mkc_tb_error($sformatf("%s: S_ERR_COUNT[%0d] went from %0d to %0d", name, stream,
                            errors_before, value));
   end
@@ -189,29 +200,29 @@ task automatic rbuf_case(int round, int kind, int row, bit narrow, bit poisoned)
     mkc_tb_error($sformatf("%s: S_STATUS[%0d] state %0d idle %0d", name, stream, state, idle));
   end
   expected_status = 16'(1) << event_kind;
-  if (poisoned) expected_status[ERR_RD_POISON] = 1'b1;
+  if (flit == FLIT_POISON) expected_status[ERR_RD_POISON] = 1'b1;
+  if (flit == FLIT_ERROR) expected_status[ERR_RD_DATA] = 1'b1;
   expect_read(int'(REG_INT_STATUS), {16'h0, expected_status}, 0, $sformatf("INT_STATUS, %s", name));
-  rbuf_interrupt(name, expected_status, double_error);
+  rbuf_interrupt(name, expected_status);
   drain_log();
   expect_read(int'(REG_LOG_STATUS), 32'h0, 0, $sformatf("LOG_STATUS after the pops, %s", name));
 endtask
 
-// The error is unmasked at reset and the correction is masked. Both are then flipped and put
-// back, and a clear of the status drops irq.
-task automatic rbuf_interrupt(string name, logic [15:0] status, bit unmasked_at_reset);
-  logic [15:0] mask = INT_MASK_RESET;
-  if (irq != unmasked_at_reset) begin
+// The reset mask, its inverse over the status bits, and a mask open for the status, then a
+// clear of the status drops irq.
+task automatic rbuf_interrupt(string name, logic [15:0] status);
+  logic [15:0] masks[4] = '{INT_MASK_RESET, INT_MASK_RESET ^ status, INT_MASK_RESET,
+                            INT_MASK_RESET & ~status};
+  if (irq != |(status & ~INT_MASK_RESET)) begin
     mkc_tb_error($sformatf("%s: irq %0d with INT_STATUS 0x%04h and the reset mask", name, irq,
                            status));
   end
-  irq_write(int'(REG_INT_MASK), {16'h0, mask ^ status}, !unmasked_at_reset, $sformatf(
-            "INT_MASK flipped over the status, %s", name));
-  irq_write(int'(REG_INT_MASK), {16'h0, mask}, unmasked_at_reset, $sformatf(
-            "INT_MASK back to reset, %s", name));
-  irq_write(int'(REG_INT_MASK), {16'h0, mask & ~status}, 1, $sformatf(
-            "INT_MASK open for the status, %s", name));
+  foreach (masks[index]) begin
+    irq_write(int'(REG_INT_MASK), {16'h0, masks[index]}, |(status & ~masks[index]), $sformatf(
+              "INT_MASK 0x%04h, %s", masks[index], name));
+  end
   irq_write(int'(REG_INT_CLEAR), {16'h0, status}, 0, $sformatf("INT_CLEAR, %s", name));
-  irq_write(int'(REG_INT_MASK), {16'h0, mask}, 0, $sformatf("INT_MASK reset, %s", name));
+  irq_write(int'(REG_INT_MASK), {16'h0, INT_MASK_RESET}, 0, $sformatf("INT_MASK reset, %s", name));
   expect_read(int'(REG_INT_STATUS), 32'h0, 0, $sformatf("INT_STATUS cleared, %s", name));
 endtask
 
