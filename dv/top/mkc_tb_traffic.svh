@@ -9,7 +9,8 @@ typedef enum int {
 typedef enum int {
   STROBE_FULL,
   STROBE_SPARSE,
-  STROBE_EMPTY
+  STROBE_EMPTY,
+  STROBE_ANY
 } mkc_tb_strobe_e;
 
 class mkc_tb_traffic;
@@ -226,8 +227,10 @@ class mkc_tb_traffic;
 
   // DIRECTED SHAPES
   // A burst of the given shape. Write strobes cover the active lanes (STROBE_FULL), a random
-  // part of them (STROBE_SPARSE) or nothing (STROBE_EMPTY), and poison_percent of the beats
-  // carry random WUSER bits.
+  // part of them (STROBE_SPARSE), nothing (STROBE_EMPTY) or random lanes anywhere in the row
+  // (STROBE_ANY), and poison_percent of the beats carry random WUSER bits.
+  // STROBE_ANY is legal for the bridge, which takes WSTRB as given and never compares it with
+  // the beat address.
   function mkc_tb_burst make_shaped(bit is_write, int stream, int id, longint addr, int len, int size,
                                     int kind, bit relaxed, bit nosnoop, int strobes = STROBE_FULL,
                                     int poison_percent = 0);
@@ -253,6 +256,9 @@ class mkc_tb_traffic;
         beat_strb_t sparse;
         for (int word = 0; word < 2; word++) sparse[word*32+:32] = $urandom();
         burst.wstrb[beat] &= sparse;
+      end else if (strobes == STROBE_ANY) begin
+        burst.wstrb[beat] = '0;
+        for (int lane = 0; lane < cfg.row_bytes; lane++) burst.wstrb[beat][lane] = $urandom_range(1);
       end
       burst.wuser[beat] = mkc_tb_percent(poison_percent) ?
           beat_poison_t'($urandom_range(1, (1 << (cfg.row_bytes / 8)) - 1)) : '0;

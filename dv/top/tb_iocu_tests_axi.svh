@@ -371,7 +371,7 @@ task automatic test_axi_bursts();
           addr = page_end - bytes_per_beat * mkc_tb_range(1, 4) - mkc_tb_range(0, int'(bytes_per_beat) - 1);
           len  = mkc_tb_range(4, 12);
         end
-        axi_pair(addr, len, size, kind, shape % 3, (shape == 1) ? 50 : 0);
+        axi_pair(addr, len, size, kind, shape, (shape % 2) ? 50 : 0);
         axi_settle();
       end
     end
@@ -386,7 +386,7 @@ task automatic test_axi_bursts();
       line = axi_lines(1);
       for (int start = 0; start < beats; start += (beats > 4) ? beats / 4 : 1) begin
         axi_pair((line << OFFSET_W) + container + start * (longint'(1) << size), beats - 1, size,
-                 AXI_WRAP, STROBE_FULL, 0);
+                 AXI_WRAP, (start % 2) ? STROBE_ANY : STROBE_FULL, 0);
       end
       axi_settle();
     end
