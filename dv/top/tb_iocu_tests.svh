@@ -68,7 +68,8 @@ function automatic void configure_test();
     end
     "rand_errors", "retry_older", "fail_after_completed", "timeout_race", "reenable_reads",
     "drain_reenable", "relaxed_fence", "wbuf_ded", "unsplit_at_failure": configure_error_test();
-    "rbuf_errors", "axi_bursts", "axi_limits", "regs_walk", "log_full": configure_axi_test();
+    "rbuf_errors", "axi_bursts", "axi_limits", "regs_walk", "log_full",
+    "int_clear_race": configure_axi_test();
     default: ;
   endcase
 endfunction
@@ -116,6 +117,7 @@ task automatic run_test();
     "regs_walk":         test_regs_walk();
     "log_full":          test_log_full();
     "int_mask_reserved": test_int_mask_reserved();
+    "int_clear_race":    test_int_clear_race();
     default: mkc_tb_error($sformatf("unknown test %s", cfg.test));
   endcase
 endtask

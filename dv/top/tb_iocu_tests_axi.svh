@@ -18,7 +18,7 @@ function automatic void configure_axi_test();
       cfg.set_wr_latency(20, 50);
       cfg.set_rd_latency(20, 50);
     end
-    "regs_walk", "log_full": begin
+    "regs_walk", "log_full", "int_clear_race": begin
       cfg.bready_percent   = 100;
       cfg.rready_percent   = 100;
       cfg.cpu_poll_percent = 0;
@@ -794,4 +794,70 @@ task automatic test_int_mask_reserved();
   expect_read(int'(REG_INT_MASK), 32'h0000_00FF, 0, "INT_MASK after writing bits 13 and 14");
   reg_write_expect(int'(REG_INT_MASK), {16'h0, INT_MASK_RESET}, 4'hF, 0, "INT_MASK");
   expect_read(int'(REG_INT_MASK), {16'h0, INT_MASK_RESET}, 0, "INT_MASK back to reset");
+endtask
+
+// INT_CLEAR AGAINST A NEW EVENT
+// A poisoned read flit sets INT_STATUS bit 5 within 16 cycles of reaching the port, and an
+// INT_CLEAR of the bit is written at offsets around it. A clear before the flit leaves the bit
+// set, one more than 16 cycles after it leaves it clear, and in between the outcome may change
+// only once, because a clear in the cycle of the event leaves the bit set.
+task automatic test_int_clear_race();
+  int          stream = NUM_STREAMS - 1;
+  int          offsets[$];
+  bit          outcomes[$];
+  logic [31:0] value;
+  start_up();
+  for (int offset = -4; offset <= 20; offset++) begin
+    longint        line = fresh_line();
+    mkc_tb_burst   burst = traffic.make_full_read(stream, line, 1, 10'h2AA, 0);
+    mkc_tb_line_op op = burst.ops[0];
+    longint        flit_cycle = -1;
+    longint        access_cycle;
+    bit            slverr;
+    home.rd_latency_line[line] = 40;
+    cfg.rd_poison_permille = 1000;
+    traffic.ar_queue.push_back(burst);
+    while (op.req_cycle < 0 && !test_done) wait_cycles(1);
+    cfg.rd_poison_permille = 0;
+
+    // The write is set up one cycle ahead of its access phase.
+    while (edge_count < op.req_cycle + 40 + offset - 2) wait_cycles(1);
+    apb_write(int'(REG_INT_CLEAR), 32'h0000_0020, 4'h1, slverr, access_cycle);
+    wait_quiet();
+    foreach (ref_model.line_history[line][position]) begin
+      if (ref_model.line_history[line][position].op_uid == op.uid &&
+          ref_model.line_history[line][position].cycle > flit_cycle)
+        flit_cycle = ref_model.line_history[line][position].cycle;
+    end
+    read_register(int'(REG_INT_STATUS), value);
+    if (slverr || flit_cycle < 0 || value[31:6] != 0 || value[4:0] != 0) begin
+      mkc_tb_error($sformatf("offset %0d: INT_CLEAR PSLVERR %0d, last flit cycle %0d, INT_STATUS 0x%08h",
+                             offset, slverr, flit_cycle, value));
+    end
+    offsets.push_back(int'(access_cycle - flit_cycle));
+    outcomes.push_back(value[ERR_RD_POISON]);
+    if (value != 0) write_register(int'(REG_INT_CLEAR), value, "INT_CLEAR");
+    drain_log();
+  end
+
+  foreach (offsets[index]) begin
+    bit allowed = (offsets[index] < 0) ? outcomes[index] == 1 :
+                  (offsets[index] > 16) ? outcomes[index] == 0 : 1;
+    if (!allowed) begin
+      mkc_tb_error($sformatf("INT_CLEAR %0d cycles after the poisoned flit left bit 5 at %0d",
+                             offsets[index], outcomes[index]));
+    end
+    foreach (offsets[later]) begin
+      if (offsets[later] > offsets[index] && outcomes[later] && !outcomes[index]) begin
+        mkc_tb_error($sformatf("bit 5 cleared by INT_CLEAR at offset %0d but kept at offset %0d",
+                               offsets[index], offsets[later]));
+      end
+    end
+  end
+  begin
+    string text = "";
+    foreach (offsets[index]) text = {text, $sformatf(" %0d:%0d", offsets[index], outcomes[index])};
+    mkc_tb_note($sformatf("INT_CLEAR offset from the last flit and bit 5 after it:%s", text));
+  end
+  check_counters();
 endtask
