@@ -8,6 +8,7 @@ dv/checkers/mkc_containment_checker.sv
 dv/checkers/mkc_fabric_port_checker.sv
 dv/checkers/mkc_fifo_checker.sv
 dv/checkers/mkc_iocu_checker.sv
+dv/checkers/mkc_iocu_ownership_props.sv
 dv/checkers/mkc_irq_checker.sv
 dv/checkers/mkc_order_engine_checker.sv
 dv/checkers/mkc_ram_1r1w_checker.sv
