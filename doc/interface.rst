@@ -942,6 +942,14 @@ no lane credit, and a resend goes ahead of new requests on its lane. The home
 must accept every resend. A refused request is resent even if the bridge has
 since aborted it or it has timed out, because the home holds a credit for it.
 
+A resend is at the port (``fab_txreq_wr`` or ``fab_txreq_rd``) no later than
+cycle max(r + 2, g + 1) + N. Here r is the cycle its retry is at ``fab_rxrsp``
+and g the cycle its credit grant is at ``fab_rxreq``. The k-th retry filed
+under a slice is matched by the k-th credit grant from that slice, and a grant
+in the same cycle as a retry counts first. N is ``NUM_WR_TRACKERS`` for a write
+and ``NUM_RD_TRACKERS`` for a read, because the other refused requests of the
+lane may go first.
+
 Unexpected messages
 -------------------
 

@@ -331,6 +331,97 @@ Requirements and tests
      - See *Design review*
      - see *Design review*
 
+Formal proofs
+=============
+
+Line ownership, tags, credits and resend
+----------------------------------------
+
+These proofs run at 4 write and 4 read trackers, 2 streams and 2 slices (256
+bits where the data width matters). At the top level a second operation on a
+line can send only about 20 cycles after reset (AW and W, split, request,
+grant, data, completion and acknowledge), and a BMC of the fabric port alone
+already takes over a minute for step 16, so we prove each property on the
+unit that implements it. The other units are replaced by
+assumptions that the specification or the neighbouring unit guarantees, and
+every such assumption is also a concurrent assertion in
+``mkc_iocu_ownership_props``, bound to the top level, so the top-level tests
+check it. The same checker holds the simulation twin of each property, stated
+at the ports where the property is visible there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 38 16 14 14
+
+   * - Proof
+     - Property
+     - Level
+     - Method
+     - Time
+   * - ``formal_mkc_own_line``
+     - A watched line has at most one operation holding it on the fabric, of
+       either kind. A write holds it from the cycle its request is at the
+       port until the cycle its acknowledge is, a read through its last data
+       flit. Every holder is live and unblocked in the line CAM.
+     - ordering engine
+     - k-induction, depth 2
+     - 100 s
+   * - ``formal_mkc_tags``
+     - The front end is offered only free tags. A write tag is freed once per
+       allocation, by its acknowledge or by its drop retire, never both, and
+       the trackers hold exactly the allocated tags. A read tag leaves its
+       line chain once and is read out once before it is free again.
+     - write tracker, read tag table
+     - k-induction, depth 4
+     - 10 s
+   * - ``formal_mkc_fp_credit``
+     - On each request lane, the response and the data channel, the credits
+       the home has handed out equal the bridge's counter, its registered
+       credit wire and the messages picked but not yet past the port. On each
+       RX channel, the home's credits, the message in the input register and
+       the credits owed back add up to ``RX_CREDITS``.
+     - fabric port
+     - k-induction, depth 2
+     - 5 s
+   * - ``formal_mkc_fp_resend``
+     - A watched refused request is resent by the bound in *Mackerel-IOCU
+       interface*, section "Retry and credit grant", and never resent without
+       its retry and its grant.
+     - fabric port
+     - BMC, depth 15
+     - 45 s
+   * - ``formal_mkc_fp_cover``
+     - The resend proof reaches a grant ahead of its retry, a resend in the
+       cycle after its grant and a resend that waited behind another.
+     - fabric port
+     - cover, depth 15
+     - 2 min
+
+The unit harnesses assume the following of their neighbours:
+
+* The front end allocates the tag offered in that cycle.
+* The ordering engine acknowledges a write that offered itself in the
+  previous cycle and was not acknowledged then, and only with a response
+  credit.
+* The fabric port sends a new request only for a tracker asking for it
+  unblocked, once per allocation, and a resend only after a retry.
+* A write is dropped only unsent and unblocked. A read is released unsent or
+  from the second cycle after its last data flit, and the R path reads a read
+  line out once.
+* The home keeps its obligations and sends nothing without a credit.
+
+The ownership proof runs over the ordering engine harness with its line CAM
+checks, so a write fails there only after it has sent its request. A write
+dropped after a timeout before its request is left to the simulation twin.
+The resend proof is bounded. It holds the line address to its low three bits,
+because the lanes use an address only through its slice, and the cover run
+shows that depth 15 reaches the contended case. The port-level twins check the
+bound and ownership for every tag and line in every top-level run.
+
+The proofs cover the design review's rows R3 (``formal_mkc_fp_resend`` and
+``formal_mkc_fp_cover``, grant ahead of its retry) and R7
+(``formal_mkc_own_line``, two operations in flight on one line).
+
 Make targets
 ============
 
