@@ -1,6 +1,6 @@
 [options]
 mode cover
-depth 15
+depth 12
 timeout 300
 
 [engines]

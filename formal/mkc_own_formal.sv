@@ -160,9 +160,41 @@ module mkc_own_formal
     end
   end
 
+  // REACHABILITY
+  // Sends on the watched line, so the cover run shows two operations taking it in turn,
+  // a write after a write and a read after a write.
+  logic [NW-1:0] write_on_line;
+  logic [NR-1:0] read_on_line;
+  logic [1:0]    line_sends_q;
+  logic          write_took_line_q;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NW; t++) begin
+      write_on_line[t] = (u_env.write_line_q[t] == watch_q);
+    end
+    for (int unsigned t = 0; t < NR; t++) begin
+      read_on_line[t] = (u_env.read_line_q[t] == watch_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_sends_q      <= '0;
+      write_took_line_q <= 1'b0;
+    end else begin
+      if (((write_send & write_on_line) != '0) || ((read_send & read_on_line) != '0)) begin
+        line_sends_q <= (line_sends_q == 2'd2) ? 2'd2 : line_sends_q + 1'b1;
+      end
+      if ((write_send & write_on_line) != '0) begin
+        write_took_line_q <= 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
-      cover (holders == COUNT_W'(1) && (|(acked & write_hold_q)) && (read_send != '0));
+      cover ((line_sends_q == 2'd1) && write_took_line_q && ((write_send & write_on_line) != '0));
+      cover ((line_sends_q == 2'd1) && write_took_line_q && ((read_send & read_on_line) != '0));
     end
   end
 

@@ -40,6 +40,7 @@ module mkc_iocu_ownership_props
   input logic                       rt_fe_tag_free_valid,
   input mkc_idx_t                   rt_fe_tag_free_idx,
   input mkc_ack_t                   oe_all_ack_q,
+  input logic                       fp_oe_ack_credit_ok,
   input logic [NUM_WR_TRACKERS-1:0] wt_oe_cmp_ok_vec,
   input logic [NUM_WR_TRACKERS-1:0] wt_oe_abort_ack_vec,
   input mkc_idx_event_t             wt_oe_drop_retire,
@@ -286,6 +287,10 @@ module mkc_iocu_ownership_props
     oe_all_ack_q.valid |->
       wr_held_q[oe_all_ack_q.tag] && wr_done_q[oe_all_ack_q.tag] && !wr_acked_q[oe_all_ack_q.tag])
   else $error("write tag %0d acknowledged while not done or twice", oe_all_ack_q.tag);
+
+  assert property (@(posedge clk) disable iff (!active)
+    oe_all_ack_q.valid |-> $past(fp_oe_ack_credit_ok))
+  else $error("write tag %0d acknowledged without a response credit", oe_all_ack_q.tag);
 
   assert property (@(posedge clk) disable iff (!active)
     wt_oe_drop_retire.valid |->
