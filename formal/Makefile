@@ -1,6 +1,6 @@
 SHELL  := /bin/bash
 BUILD  ?= ../build/formal
-PROOFS := mkc_oe_age mkc_oe_fence mkc_oe_cam mkc_oe_cover mkc_cu_hold mkc_cu_cover mkc_own_line mkc_tags mkc_fp_credit mkc_fp_resend mkc_fp_cover
+PROOFS := mkc_oe_age mkc_oe_fence mkc_oe_cam mkc_oe_cover mkc_cu_hold mkc_cu_cover mkc_own_line mkc_own_cover mkc_tags mkc_fp_credit mkc_fp_resend mkc_fp_cover
 
 .PHONY: all $(PROOFS)
 
