@@ -342,12 +342,12 @@ bits where the data width matters). At the top level a second operation on a
 line can send only about 20 cycles after reset (AW and W, split, request,
 grant, data, completion and acknowledge), and a BMC of the fabric port alone
 already takes over a minute for step 16, so we prove each property on the
-unit that implements it. The other units are replaced by
-assumptions that the specification or the neighbouring unit guarantees, and
-every such assumption is also a concurrent assertion in
-``mkc_iocu_ownership_props``, bound to the top level, so the top-level tests
-check it. The same checker holds the simulation twin of each property, stated
-at the ports where the property is visible there.
+unit that implements it. The other units are replaced by assumptions that the
+specification or the neighbouring unit guarantees. Every such assumption is
+also a concurrent assertion in ``mkc_iocu_ownership_props``, bound to the top
+level, so the top-level tests check it. The same checker holds the simulation
+twin of each property, stated at the ports where the property is visible
+there.
 
 .. list-table::
    :header-rows: 1
@@ -364,8 +364,14 @@ at the ports where the property is visible there.
        port until the cycle its acknowledge is, a read through its last data
        flit. Every holder is live and unblocked in the line CAM.
      - ordering engine
-     - k-induction, depth 2
-     - 100 s
+     - k-induction, depth 1
+     - 18 s
+   * - ``formal_mkc_own_cover``
+     - The ownership proof reaches a write and then a read taking one line
+       in turn, and two writes doing so.
+     - ordering engine
+     - cover, depth 7
+     - 170 s
    * - ``formal_mkc_tags``
      - The front end is offered only free tags. A write tag is freed once per
        allocation, by its acknowledge or by its drop retire, never both, and
@@ -373,7 +379,7 @@ at the ports where the property is visible there.
        line chain once and is read out once before it is free again.
      - write tracker, read tag table
      - k-induction, depth 4
-     - 10 s
+     - 2 s
    * - ``formal_mkc_fp_credit``
      - On each request lane, the response and the data channel, the credits
        the home has handed out equal the bridge's counter, its registered
@@ -382,20 +388,24 @@ at the ports where the property is visible there.
        the credits owed back add up to ``RX_CREDITS``.
      - fabric port
      - k-induction, depth 2
-     - 5 s
+     - 4 s
    * - ``formal_mkc_fp_resend``
      - A watched refused request is resent by the bound in *Mackerel-IOCU
        interface*, section "Retry and credit grant", and never resent without
        its retry and its grant.
      - fabric port
-     - BMC, depth 15
-     - 45 s
+     - BMC, depth 14
+     - 19 s
    * - ``formal_mkc_fp_cover``
      - The resend proof reaches a grant ahead of its retry, a resend in the
        cycle after its grant and a resend that waited behind another.
      - fabric port
-     - cover, depth 15
-     - 2 min
+     - cover, depth 12
+     - 71 s
+
+The times were taken on the shared development machine at a load of about
+20. At a load of about 45 the resend proof at depth 15 and both cover runs
+went past their 300 s limit.
 
 The unit harnesses assume the following of their neighbours:
 
@@ -410,13 +420,17 @@ The unit harnesses assume the following of their neighbours:
   line out once.
 * The home keeps its obligations and sends nothing without a credit.
 
-The ownership proof runs over the ordering engine harness with its line CAM
-checks, so a write fails there only after it has sent its request. A write
-dropped after a timeout before its request is left to the simulation twin.
+The ownership proof runs over the ordering engine harness and takes that
+harness's model and line CAM checks as assumptions, because
+``formal_mkc_oe_cam`` proves them in a wider environment. In that harness a
+write fails only after it has sent its request, so a write dropped after a
+timeout before its request is left to the simulation twin.
+
 The resend proof is bounded. It holds the line address to its low three bits,
-because the lanes use an address only through its slice, and the cover run
-shows that depth 15 reaches the contended case. The port-level twins check the
-bound and ownership for every tag and line in every top-level run.
+because the lanes use an address only through its slice. The contended case
+first appears at step 11 of the cover run, so depth 14 reaches a resend held
+back by another one. We have not shown that it reaches N - 1 of them. The
+port-level twin checks the bound for every tag in every top-level run.
 
 The proofs cover the design review's rows R3 (``formal_mkc_fp_resend`` and
 ``formal_mkc_fp_cover``, grant ahead of its retry) and R7
