@@ -404,8 +404,8 @@ there.
      - 71 s
 
 The times were taken on the shared development machine at a load of about
-20. At a load of about 45 the resend proof at depth 15 and both cover runs
-went past their 300 s limit.
+20. At a load of about 45 the resend proof at depth 15 and the fabric port
+cover run went past their 300 s limit.
 
 The unit harnesses assume the following of their neighbours:
 
