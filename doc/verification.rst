@@ -468,9 +468,10 @@ Line ownership, tags, credits and resend
 These proofs run at 4 write and 4 read trackers, 2 streams and 2 slices (256
 bits where the data width matters). At the top level a second operation on a
 line can send only about 20 cycles after reset (AW and W, split, request,
-grant, data, completion and acknowledge), and a BMC of the fabric port alone
-already takes over a minute for step 16, so we prove each property on the
-unit that implements it. The other units are replaced by assumptions that the
+grant, data, completion and acknowledge). A BMC of line ownership through
+``mkc_top_env``, with the master kept to four lines, took 2 minutes to reach
+step 13, and a BMC of the fabric port alone takes over a minute for step 16.
+We therefore prove each property on the unit that implements it. The other units are replaced by assumptions that the
 specification or the neighbouring unit guarantees. Every such assumption is
 also a concurrent assertion in ``mkc_iocu_ownership_props``, bound to the top
 level, so the top-level tests check it. The same checker holds the simulation
@@ -559,6 +560,15 @@ because the lanes use an address only through its slice. The contended case
 first appears at step 11 of the cover run, so depth 14 reaches a resend held
 back by another one. We have not shown that it reaches N - 1 of them. The
 port-level twin checks the bound for every tag in every top-level run.
+
+We ran ``top_rand`` on the default, small and mixed configurations,
+``top_rand_retry_small``, ``top_rand_retry_mixed``,
+``top_rand_grant_first_default``, ``top_rand_errors_default``,
+``top_rand_errors_mixed``, ``top_rand_errors_late_default``,
+``top_rand_errors_late_mixed`` and ``top_rand_errors_drop_default`` with the
+checker on, and all passed. With the resend bound shortened by N,
+``top_rand_retry_small`` fails on it, and with a read released at its first
+flit instead of its last, ``top_rand_small`` fails on the release assertion.
 
 The proofs cover the design review's rows R3 (``formal_mkc_fp_resend`` and
 ``formal_mkc_fp_cover``, grant ahead of its retry) and R7
