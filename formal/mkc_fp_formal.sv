@@ -176,7 +176,6 @@ module mkc_fp_formal
   } tag_state_e;
 
   tag_state_e    state_q [NT];
-  logic [ROWS-1:0] rows_q [NT];
   logic [NT-1:0] sent_now;
   logic [NT-1:0] resend_now;
   logic [NT-1:0] grant_now;
@@ -214,7 +213,6 @@ module mkc_fp_formal
     if (!rst_n) begin
       for (int unsigned t = 0; t < NT; t++) begin
         state_q[t] <= TAG_IDLE;
-        rows_q[t]  <= '0;
       end
     end else begin
       for (int unsigned t = 0; t < NT; t++) begin
@@ -281,7 +279,6 @@ module mkc_fp_formal
   mkc_slice_t          home_slice_q [NT];
   logic [BALANCE_W-1:0] grants_owed_q [NUM_SLICES];
 
-  mkc_tag_t            req_rd_tag;
   logic [NT-1:0]       req_at_port;
   logic [NT-1:0]       req_reserved;
   mkc_slice_t          req_slice [NT];
