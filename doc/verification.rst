@@ -471,10 +471,11 @@ line can send only about 20 cycles after reset (AW and W, split, request,
 grant, data, completion and acknowledge). A BMC of line ownership through
 ``mkc_top_env``, with the master kept to four lines, took 2 minutes to reach
 step 13, and a BMC of the fabric port alone takes over a minute for step 16.
-We therefore prove each property on the unit that implements it. The other units are replaced by assumptions that the
-specification or the neighbouring unit guarantees. Every such assumption is
-also a concurrent assertion in ``mkc_iocu_ownership_props``, bound to the top
-level, so the top-level tests check it. The same checker holds the simulation
+We therefore prove each property on the unit that implements it. The other
+units are replaced by assumptions that the specification or the neighbouring
+unit guarantees. Every such assumption is also a concurrent assertion in
+``mkc_iocu_ownership_props``, bound to the top level, so the top-level tests
+check it. The same checker holds the simulation
 twin of each property, stated at the ports where the property is visible
 there.
 
@@ -566,7 +567,16 @@ We ran ``top_rand`` on the default, small and mixed configurations,
 ``top_rand_grant_first_default``, ``top_rand_errors_default``,
 ``top_rand_errors_mixed``, ``top_rand_errors_late_default``,
 ``top_rand_errors_late_mixed`` and ``top_rand_errors_drop_default`` with the
-checker on, and all passed. With the resend bound shortened by N,
+checker on, and all passed. So did 23 runs on the small and mixed
+configurations with resets, timeouts, drops and heavy retries:
+``top_reset_mid_*``, ``top_reset_ack_transit_*``, ``top_alloc_retire_race_*``,
+``top_same_line_*``, ``top_tag_reuse_ack_*``, ``top_timeout_behind_write_mixed``,
+``top_timeout_behind_read_mixed``, ``top_timeout_race_mixed``,
+``top_chain_contained_mixed``, ``top_reenable_fence_mixed``,
+``top_drop_w_lag_mixed``, ``top_rand_drop_mixed``,
+``top_rand_errors_drop_mixed``, ``top_retry_timing_mixed``,
+``top_retry_timing_grant_first_mixed``, ``top_retry_older_mixed``,
+``top_rand_retry_heavy_mixed`` and ``top_wbuf_ded_mixed``. With the resend bound shortened by N,
 ``top_rand_retry_small`` fails on it, and with a read released at its first
 flit instead of its last, ``top_rand_small`` fails on the release assertion.
 
