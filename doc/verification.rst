@@ -528,10 +528,10 @@ there.
      - 19 s
    * - ``formal_mkc_fp_cover``
      - The resend proof reaches a grant ahead of its retry, a resend in the
-       cycle after its grant and a resend that waited behind another.
+       cycle after its grant and a resend in the last cycle of the bound.
      - fabric port
-     - cover, depth 12
-     - 71 s
+     - cover, depth 14
+     - 156 s
 
 The times were taken on the shared development machine at a load of about
 20. At a load of about 45 the resend proof at depth 15 and the fabric port
@@ -557,10 +557,11 @@ write fails only after it has sent its request, so a write dropped after a
 timeout before its request is left to the simulation twin.
 
 The resend proof is bounded. It holds the line address to its low three bits,
-because the lanes use an address only through its slice. The contended case
-first appears at step 11 of the cover run, so depth 14 reaches a resend held
-back by another one. We have not shown that it reaches N - 1 of them. The
-port-level twin checks the bound for every tag in every top-level run.
+because the lanes use an address only through its slice. The cover run
+reaches a resend in the last cycle of the bound at step 13, after three other
+resends of its lane, so the bound is tight at this size and depth 14 includes
+that case. The port-level twin checks the bound for every tag in every
+top-level run.
 
 We ran ``top_rand`` on the default, small and mixed configurations,
 ``top_rand_retry_small``, ``top_rand_retry_mixed``,

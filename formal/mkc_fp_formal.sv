@@ -667,12 +667,12 @@ module mkc_fp_formal
     end
 
     // A grant ahead of its retry, a fast resend in the cycle after its grant, and a resend
-    // that waited behind another one.
+    // in the last cycle of the bound.
     always_comb begin
       if (rst_n) begin
         cover (watch_retry && (grants_q[watch_slice] != '0));
         cover (waiting_q && matched_q && watch_resend && (budget_q == lane_tags));
-        cover (waiting_q && matched_q && watch_resend && (budget_q + 2'd2 <= lane_tags));
+        cover (waiting_q && matched_q && watch_resend && (budget_q == '0));
       end
     end
   end
