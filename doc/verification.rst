@@ -508,6 +508,129 @@ after a failure in its stream, which ``formal_mkc_top_order`` checks. Its
 covers reach a commit next to a failure and a second failure in one stream
 within the depth.
 
+Line ownership, tags, credits and resend
+----------------------------------------
+
+These proofs run at 4 write and 4 read trackers, 2 streams and 2 slices (256
+bits where the data width matters). At the top level a second operation on a
+line can send only about 20 cycles after reset (AW and W, split, request,
+grant, data, completion and acknowledge). A BMC of line ownership through
+``mkc_top_env``, with the master kept to four lines, took 2 minutes to reach
+step 13, and a BMC of the fabric port alone takes over a minute for step 16.
+We therefore prove each property on the unit that implements it. The other
+units are replaced by assumptions that the specification or the neighbouring
+unit guarantees. Every such assumption is also a concurrent assertion in
+``mkc_iocu_ownership_props``, bound to the top level, so the top-level tests
+check it. The same checker holds the simulation
+twin of each property, stated at the ports where the property is visible
+there.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 38 16 14 14
+
+   * - Proof
+     - Property
+     - Level
+     - Method
+     - Time
+   * - ``formal_mkc_own_line``
+     - A watched line has at most one operation holding it on the fabric, of
+       either kind. A write holds it from the cycle its request is at the
+       port until the cycle its acknowledge is, a read through its last data
+       flit. Every holder is live and unblocked in the line CAM.
+     - ordering engine
+     - k-induction, depth 1
+     - 18 s
+   * - ``formal_mkc_own_cover``
+     - The ownership proof reaches a write and then a read taking one line
+       in turn, and two writes doing so.
+     - ordering engine
+     - cover, depth 7
+     - 170 s
+   * - ``formal_mkc_tags``
+     - The front end is offered only free tags. A write tag is freed once per
+       allocation, by its acknowledge or by its drop retire, never both, and
+       the trackers hold exactly the allocated tags. A read tag leaves its
+       line chain once and is read out once before it is free again.
+     - write tracker, read tag table
+     - k-induction, depth 4
+     - 2 s
+   * - ``formal_mkc_fp_credit``
+     - On each request lane, the response and the data channel, the credits
+       the home has handed out equal the bridge's counter, its registered
+       credit wire and the messages picked but not yet past the port. On each
+       RX channel, the home's credits, the message in the input register and
+       the credits owed back add up to ``RX_CREDITS``.
+     - fabric port
+     - k-induction, depth 2
+     - 4 s
+   * - ``formal_mkc_fp_resend``
+     - A watched refused request is resent by the bound in *Mackerel-IOCU
+       interface*, section "Retry and credit grant", and never resent without
+       its retry and its grant.
+     - fabric port
+     - BMC, depth 14
+     - 19 s
+   * - ``formal_mkc_fp_cover``
+     - The resend proof reaches a grant ahead of its retry, a resend in the
+       cycle after its grant and a resend in the last cycle of the bound.
+     - fabric port
+     - cover, depth 14
+     - 156 s
+
+The times were taken on the shared development machine at a load of about
+20. At a load of about 45 the resend proof at depth 15 and the fabric port
+cover run went past their 300 s limit.
+
+The unit harnesses assume the following of their neighbours:
+
+* The front end allocates the tag offered in that cycle.
+* The ordering engine acknowledges a write that offered itself in the
+  previous cycle and was not acknowledged then, and only with a response
+  credit.
+* The fabric port sends a new request only for a tracker asking for it
+  unblocked, once per allocation, and a resend only after a retry.
+* A write is dropped only unsent and unblocked. A read is released unsent or
+  from the second cycle after its last data flit, and the R path reads a read
+  line out once.
+* The home keeps its obligations and sends nothing without a credit.
+
+The ownership proof runs over the ordering engine harness and takes that
+harness's model and line CAM checks as assumptions, because
+``formal_mkc_oe_cam`` proves them in a wider environment. In that harness a
+write fails only after it has sent its request, so a write dropped after a
+timeout before its request is left to the simulation twin.
+
+The resend proof is bounded. It holds the line address to its low three bits,
+because the lanes use an address only through its slice. The cover run
+reaches a resend in the last cycle of the bound at step 13, after three other
+resends of its lane, so the bound is tight at this size and depth 14 includes
+that case. The port-level twin checks the bound for every tag in every
+top-level run.
+
+We ran ``top_rand`` on the default, small and mixed configurations,
+``top_rand_retry_small``, ``top_rand_retry_mixed``,
+``top_rand_grant_first_default``, ``top_rand_errors_default``,
+``top_rand_errors_mixed``, ``top_rand_errors_late_default``,
+``top_rand_errors_late_mixed`` and ``top_rand_errors_drop_default`` with the
+checker on, and all passed. So did 23 runs on the small and mixed
+configurations with resets, timeouts, drops and heavy retries:
+``top_reset_mid_*``, ``top_reset_ack_transit_*``, ``top_alloc_retire_race_*``,
+``top_same_line_*``, ``top_tag_reuse_ack_*``, ``top_timeout_behind_write_mixed``,
+``top_timeout_behind_read_mixed``, ``top_timeout_race_mixed``,
+``top_chain_contained_mixed``, ``top_reenable_fence_mixed``,
+``top_drop_w_lag_mixed``, ``top_rand_drop_mixed``,
+``top_rand_errors_drop_mixed``, ``top_retry_timing_mixed``,
+``top_retry_timing_grant_first_mixed``, ``top_retry_older_mixed``,
+``top_rand_retry_heavy_mixed`` and ``top_wbuf_ded_mixed``. With the resend bound shortened by N,
+``top_rand_retry_small`` fails on it, and with a read released at its first
+flit instead of its last, ``top_rand_small`` fails on the release assertion.
+
+The proofs cover the design review's rows R3 (``formal_mkc_fp_resend`` and
+``formal_mkc_fp_cover``, grant ahead of its retry) and R7
+(``formal_mkc_own_line``, two operations in flight on one line).
+
 Make targets
 ============
 
