@@ -1,15 +1,16 @@
 SHELL  := /bin/bash
 BUILD  ?= ../build/formal
-PROOFS := mkc_oe_age mkc_oe_fence mkc_oe_cam mkc_oe_cover mkc_cu_hold mkc_cu_cover mkc_top_order mkc_top_order_cover mkc_top_resp_b mkc_top_resp_r mkc_top_resp_cover mkc_oe_progress mkc_oe_progress_cover mkc_own_line mkc_own_cover mkc_tags mkc_fp_credit mkc_fp_resend mkc_fp_cover
+PROOFS := mkc_top_order_cover mkc_own_cover mkc_fp_cover mkc_top_order mkc_top_resp_r mkc_top_resp_b mkc_top_resp_cover mkc_oe_age mkc_oe_fence mkc_oe_cam mkc_oe_cover mkc_cu_hold mkc_cu_cover mkc_oe_progress mkc_oe_progress_cover mkc_own_line mkc_tags mkc_fp_credit mkc_fp_resend
 
 .PHONY: all $(PROOFS)
 
 # Every proof runs, and the target fails if any of them ends in anything but PASS.
+# Each proof is single-threaded, so several run at once.
+FORMAL_JOBS ?= 4
+
 all:
 	@mkdir -p $(BUILD)
-	@status=0; for proof in $(PROOFS); do \
-	  if $(MAKE) --no-print-directory $$proof; then :; else status=1; fi; \
-	done; exit $$status
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) --output-sync=target $(PROOFS)
 
 $(PROOFS):
 	@mkdir -p $(BUILD)
