@@ -43,7 +43,7 @@ last column names the test or run that covers each row.
        never resent.
      - Each slice counts grants that have no refusal yet. A retry that finds
        the count above zero is resent at once.
-     - ``fabric_port_s1`` and ``fabric_port_s2`` (both orders), ``top_rand_grant_first_default``
+     - ``fabric_port_s1`` and ``fabric_port_s2`` (both orders), ``top_rand_grant_first_default``, and the proofs ``formal_mkc_fp_resend`` and ``formal_mkc_fp_cover`` of ``make formal`` (grant before retry, resend bound)
    * - R4
      - high
      - W1 (flag 1) is acknowledged and W2 (flag 2, same line) is released in
@@ -78,7 +78,7 @@ last column names the test or run that covers each row.
        still in flight, so two operations are in flight on L.
      - A dropped write stays in its line's hazard chain until its predecessor
        releases it.
-     - ``top_chain_contained_mixed``, with the home model's line check in every ``top_*`` run
+     - ``top_chain_contained_mixed``, with the home model's line check in every ``top_*`` run, and the proof ``formal_mkc_own_line`` of ``make formal`` (one operation per line across both tracker kinds)
    * - R8
      - high
      - A dropped write frees tag 20 before its W beat arrives. Tag 20 goes to
@@ -98,7 +98,7 @@ last column names the test or run that covers each row.
        flop set in the cycle after the failure is decoded, and the failing
        write shows no abort acknowledge earlier, so a strict younger write
        cannot be picked in between. Error completions never clear fence bits.
-     - the ``order_engine_*`` directed cases (``test_failure_gap``), the proofs ``formal_mkc_oe_age`` and ``formal_mkc_cu_hold`` of ``make formal``, the cycle model in *Protocol models* and ``top_relaxed_fence_*``
+     - the ``order_engine_*`` directed cases (``test_failure_gap``), the proofs ``formal_mkc_oe_age``, ``formal_mkc_cu_hold`` and ``formal_mkc_top_order`` (bounded) of ``make formal``, the cycle model in *Protocol models* and ``top_relaxed_fence_*``
    * - R10
      - medium
      - The bridge is reset while the home blocks lines for it and holds
@@ -164,7 +164,7 @@ change, in the specification, the home obligations or the RTL.
      - None needed. The hold of a stream is the OR of one pending bit per
        failed write, so it stays until every failure seen in the stream has
        had its marks applied.
-     - ``test_second_failure`` in ``order_engine_*``, ``formal_mkc_cu_hold`` of ``make formal`` and ``top_second_failure_*``
+     - ``test_second_failure`` in ``order_engine_*``, ``formal_mkc_cu_hold`` and ``formal_mkc_top_order`` (bounded) of ``make formal`` and ``top_second_failure_*``
    * - R15
      - high
      - W0 (data, slice 0) and W1 (flag, slice 1) of one stream are
