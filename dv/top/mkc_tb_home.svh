@@ -14,6 +14,16 @@ class mkc_tb_home_plan;
   bit  hold;               // no completion or data until release_line()
   bit  drop;               // never answered
   bit  refuse;             // refused once with a retry
+  int  grant_delay = -1;   // data-buffer grant this many cycles after the request, -1 random
+  bit  grant_hold;         // no data-buffer grant until release_grant()
+  int  row_status[2] = '{-1, -1};  // read flit status per row, -1 random
+  int  row_poison[2] = '{-1, -1};  // read flit poison per row, -1 random
+  int  first_row = -1;     // row sent first at 256 bits, -1 random
+  int  row_gap;            // the second read flit comes this many cycles after the first
+  int  retry_status;       // status field of a refusal, which the bridge must ignore
+  bit  place_refusal;      // retry and credit grant at the cycles below instead of the settings
+  int  retry_delay = 2;    // retry after the request
+  int  grant_offset;       // credit grant after the retry, negative for ahead of it
 endclass
 
 class mkc_tb_home_txn;
@@ -37,6 +47,7 @@ class mkc_tb_home_txn;
   bit            snapshot_taken;
   line_data_t    snapshot = '0;
   bit            held;             // completion or data waits for release_line()
+  bit            grant_held;       // data-buffer grant waits for release_grant()
   bit            ack_received;
   mkc_tb_home_plan plan;
 endclass
@@ -50,6 +61,7 @@ class mkc_tb_home_msg;
   int                status;
   int                row;
   line_poison_t      poison = '0;
+  bit                planned;          // placed by a test, outside the home settings
   mkc_tb_home_txn    txn;
 endclass
 
@@ -129,6 +141,25 @@ class mkc_tb_home;
   int              grant_gap_min = -1;
   int              grant_gap_max = -1;
   int              grants_ahead;
+  int              opcodes_seen[8];
+  int              credit_zero_cycles[4];  // cycles the bridge held no credit of a counter
+  int              rx_credit_low[3] = '{RX_CREDITS, RX_CREDITS, RX_CREDITS};
+
+  // CREDIT KNOBS
+  bit              credit_hold[4];         // hand out no credit of the counter while set
+  bit              check_rx_credits;       // check the bridge's own RX credit returns
+  longint          rx_first_cycle;
+  int              rx_sent[3];             // messages at the port since reset
+  int              rx_returned[3];         // credits the bridge returned since reset
+  int              rx_owed[3];             // messages whose credit is due by now
+  longint          rx_sent_cycles[3][$];
+
+  // RESEND ORDER
+  bit              check_resend_order;     // resends of a slice and lane follow their retries
+  int              retry_number[int];      // port order of the retry of a refused tag
+  int              next_retry_number;
+  int              last_resend[MAX_SLICES][2];
+  int              resends;
 
   // DIRECTED OVERRIDES
   // Set by directed tests for the next transaction on a line, on top of the random knobs.
@@ -184,6 +215,14 @@ class mkc_tb_home;
       handout_left[counter]   = 0;
       credit_returns[counter].delete();
       credit_out[counter] = 0;
+    end
+    retry_number.delete();
+    for (int slice = 0; slice < MAX_SLICES; slice++) last_resend[slice] = '{-1, -1};
+    for (int channel = 0; channel < 3; channel++) begin
+      rx_sent[channel]     = 0;
+      rx_returned[channel] = 0;
+      rx_owed[channel]     = 0;
+      rx_sent_cycles[channel].delete();
     end
     flit_tag    = -1;
     rxreq_valid = 0;
@@ -281,14 +320,21 @@ class mkc_tb_home;
       return;
     end
     if (reset_seen) begin
-      reset_seen    = 0;
-      handout_start = now + 1 + mkc_tb_range(0, 2);
+      reset_seen     = 0;
+      handout_start  = now + 1 + mkc_tb_range(0, 2);
+      rx_first_cycle = now + 1;
       for (int counter = 0; counter < 4; counter++) handout_left[counter] = cfg.tx_credits;
     end
 
     // credits in this cycle
     for (int counter = 0; counter < 4; counter++) begin
       if (credit_out[counter]) bridge_credits[counter]++;
+      if (credit_hold[counter] && bridge_credits[counter] == 0) credit_zero_cycles[counter]++;
+    end
+    if (check_rx_credits && now >= rx_first_cycle) begin
+      check_rx_credit(0, rxreq_credit, now);
+      check_rx_credit(1, rxrsp_credit, now);
+      check_rx_credit(2, rxdat_credit, now);
     end
     if (rxreq_credit) rx_credits[0]++;
     if (rxrsp_credit) rx_credits[1]++;
@@ -306,9 +352,13 @@ class mkc_tb_home;
     rxrsp_valid = 0;
     rxdat_valid = 0;
     for (int channel = 0; channel < 3; channel++) send_message(channel, now + 1);
+    note_rx_sent(0, rxreq_valid, now + 1);
+    note_rx_sent(1, rxrsp_valid, now + 1);
+    note_rx_sent(2, rxdat_valid, now + 1);
 
     for (int counter = 0; counter < 4; counter++) begin
       credit_out[counter] = 0;
+      if (credit_hold[counter]) continue;
       if (now + 1 >= handout_start && handout_left[counter] > 0) begin
         credit_out[counter] = 1;
         handout_left[counter]--;
@@ -319,6 +369,46 @@ class mkc_tb_home;
     end
   endfunction
 
+  // RX CREDITS
+  // The bridge owes RX_CREDITS from cycle 1 and the credit of a message at the port in cycle n
+  // from cycle n+2 at the latest. Its wire must be high in every cycle it owes one, and it
+  // never returns more than it has been sent.
+  function void check_rx_credit(int channel, bit credit, longint now);
+    string names[3] = '{"request", "response", "data"};
+    int    owed;
+    while (rx_sent_cycles[channel].size() > 0 && rx_sent_cycles[channel][0] <= now - 2) begin
+      void'(rx_sent_cycles[channel].pop_front());
+      rx_owed[channel]++;
+    end
+    owed = RX_CREDITS + rx_owed[channel] - rx_returned[channel];
+    if (owed > 0 && !credit) begin
+      mkc_tb_error($sformatf(
+                   "bridge owes %0d %s credits to the home and its credit wire is low",
+                   owed,
+                   names[channel]
+                   ));
+    end
+    if (credit) begin
+      rx_returned[channel]++;
+      if (rx_returned[channel] > RX_CREDITS + rx_sent[channel]) begin
+        mkc_tb_error($sformatf(
+                     "bridge returned %s credit %0d after only %0d messages",
+                     names[channel],
+                     rx_returned[channel],
+                     rx_sent[channel]
+                     ));
+      end
+    end
+  endfunction
+
+  function void note_rx_sent(int channel, bit valid, longint port_cycle);
+    if (port_cycle > rx_first_cycle + RX_CREDITS + 2 && rx_credits[channel] < rx_credit_low[channel])
+      rx_credit_low[channel] = rx_credits[channel];
+    if (!valid) return;
+    rx_sent[channel]++;
+    rx_sent_cycles[channel].push_back(port_cycle);
+  endfunction
+
   // REQUESTS
   function void receive_request(bit write_lane, mkc_fab_req_t req, longint now);
     int              tag   = int'(req.tag);
@@ -327,6 +417,7 @@ class mkc_tb_home;
     mkc_tb_home_txn  txn;
     mkc_tb_home_plan plan;
     requests_seen++;
+    opcodes_seen[int'(req.opcode)]++;
     ref_model.fabric_request(write_lane, req, now);
     if (req.reserved) begin
       if (reserved_grants[slice] <= 0) begin
@@ -339,6 +430,7 @@ class mkc_tb_home;
         mkc_tb_error($sformatf("resend of tag %0d that the home never refused", tag));
       end
       refused.delete(tag);
+      note_resend(tag, slice, write_lane);
       if (refused_plans.exists(tag)) begin
         plan = refused_plans[tag];
         refused_plans.delete(tag);
@@ -389,6 +481,32 @@ class mkc_tb_home;
       return;
     end
     admit(txn, now);
+  endfunction
+
+  // Credit grants carry no tag and match refusals of their slice in retry order, so on one lane
+  // the resends of a slice leave in that order.
+  function void note_resend(int tag, int slice, bit write_lane);
+    int number = retry_number.exists(tag) ? retry_number[tag] : -1;
+    resends++;
+    retry_number.delete(tag);
+    if (!check_resend_order || slice >= MAX_SLICES || number < 0) return;
+    if (number < last_resend[slice][write_lane]) begin
+      mkc_tb_error($sformatf(
+                   "resend of tag %0d (retry %0d) on slice %0d after the resend of retry %0d",
+                   tag,
+                   number,
+                   slice,
+                   last_resend[slice][write_lane]
+                   ));
+    end
+    last_resend[slice][write_lane] = number;
+  endfunction
+
+  // A credit grant for a test, outside any refusal.
+  function void inject_credit_grant(int slice, longint due);
+    mkc_tb_home_msg grant = new_message(HOME_CREDIT_GRANT, due, slice, 0);
+    grant.planned = 1;
+    push_message(0, grant);
   endfunction
 
   // Two operations on one line are never in flight together: a write until its acknowledge is at
@@ -453,6 +571,7 @@ class mkc_tb_home;
   function bit refuse(mkc_tb_home_txn txn, longint now);
     longint retry_due;
     longint grant_due;
+    if (txn.plan != null && txn.plan.place_refusal) return refuse_planned(txn, now);
     if (!free_slot(0, now + (cfg.grant_first ? 2 : 1), now + cfg.refuse_delay_max, retry_due))
       return 0;
     if (cfg.grant_first) begin
@@ -476,17 +595,40 @@ class mkc_tb_home;
     return 1;
   endfunction
 
+  // A refusal placed by the test. Its cycles are kept out of the figure checks.
+  function bit refuse_planned(mkc_tb_home_txn txn, longint now);
+    longint         retry_due = now + ((txn.plan.retry_delay > 0) ? txn.plan.retry_delay : 1);
+    longint         grant_due = retry_due + txn.plan.grant_offset;
+    mkc_tb_home_msg retry;
+    mkc_tb_home_msg grant;
+    if (grant_due <= now) grant_due = now + 1;
+    retry         = new_message(HOME_RETRY, retry_due, txn.slice, txn.tag);
+    retry.status  = txn.plan.retry_status;
+    retry.planned = 1;
+    grant         = new_message(HOME_CREDIT_GRANT, grant_due, txn.slice, txn.tag);
+    grant.planned = 1;
+    push_message(1, retry);
+    push_message(0, grant);
+    refused[txn.tag] = 1;
+    if (grant_due > now + 200) ref_model.response_delayed(txn.tag, grant_due + 1, now);
+    txn.plan.refuse         = 0;
+    txn.plan.place_refusal  = 0;
+    refused_plans[txn.tag]  = txn.plan;
+    retries++;
+    return 1;
+  endfunction
+
   function void accept(mkc_tb_home_txn txn, longint now);
     int              slice = txn.slice;
     mkc_tb_home_plan plan  = txn.plan;
     txn.arrival = now;
     txns[txn.tag] = txn;
     if (txn.is_write) begin
-      bit late;
-      push_message(
-          0, new_message(
-          HOME_GRANT, now + mkc_tb_range(cfg.grant_delay_min, cfg.grant_delay_max), slice, txn.tag
-          ));
+      bit     late;
+      longint grant_due = now + mkc_tb_range(cfg.grant_delay_min, cfg.grant_delay_max);
+      if (plan != null && plan.grant_delay >= 0) grant_due = now + plan.grant_delay;
+      txn.grant_held = plan != null && plan.grant_hold;
+      if (!txn.grant_held) push_message(0, new_message(HOME_GRANT, grant_due, slice, txn.tag));
       txn.cmp_due = now + mkc_tb_range(cfg.wr_latency_min[slice], cfg.wr_latency_max[slice]);
       txn.status  = FAB_OK;
       if (mkc_tb_chance(cfg.cmp_error_permille)) begin
@@ -503,6 +645,12 @@ class mkc_tb_home;
         late        = 0;
       end
       late = late || override_write(txn, now);
+
+      // The completion cannot come before the data a delayed grant lets out.
+      if (grant_due + 2 * cfg.rows_per_line + 2 > txn.cmp_due) begin
+        txn.cmp_due = grant_due + 2 * cfg.rows_per_line + 2;
+        late = late || txn.cmp_due > now + cfg.wr_latency_max[slice];
+      end
       if (txn.dropped || late)
         ref_model.response_delayed(txn.tag, txn.dropped ? -1 : txn.cmp_due, now);
     end else begin
@@ -518,18 +666,25 @@ class mkc_tb_home;
         txn.held    = plan.hold;
         txn.dropped = plan.drop;
       end
-      if (txn.dropped || due > now + cfg.rd_latency_max[slice]) begin
-        ref_model.response_delayed(txn.tag, txn.dropped ? -1 : due, now);
+      if (txn.dropped || due + row_gap(txn) > now + cfg.rd_latency_max[slice]) begin
+        ref_model.response_delayed(txn.tag, txn.dropped ? -1 : due + row_gap(txn), now);
       end
       if (txn.dropped || txn.held) return;
       queue_read_data(txn, due);
     end
   endfunction
 
+  function int row_gap(mkc_tb_home_txn txn);
+    return (txn.plan != null && cfg.rows_per_line > 1) ? txn.plan.row_gap : 0;
+  endfunction
+
   function void queue_read_data(mkc_tb_home_txn txn, longint due);
+    mkc_tb_home_plan plan = txn.plan;
     int first_row = (cfg.rows_per_line > 1) ? mkc_tb_range(0, 1) : 0;
+    if (plan != null && plan.first_row >= 0 && cfg.rows_per_line > 1) first_row = plan.first_row;
     for (int count = 0; count < cfg.rows_per_line; count++) begin
-      mkc_tb_home_msg message = new_message(HOME_READ_DATA, due, txn.slice, txn.tag);
+      mkc_tb_home_msg message = new_message(HOME_READ_DATA, due + count * row_gap(txn), txn.slice,
+                                            txn.tag);
       message.row    = (first_row + count) % cfg.rows_per_line;
       message.status = FAB_OK;
       message.poison = '0;
@@ -537,9 +692,27 @@ class mkc_tb_home;
       if (mkc_tb_chance(cfg.rd_poison_permille)) begin
         message.poison = line_poison_t'($urandom_range(255)) | line_poison_t'(1);
       end
+      if (plan != null && plan.row_status[message.row] >= 0)
+        message.status = plan.row_status[message.row];
+      if (plan != null && plan.row_poison[message.row] >= 0)
+        message.poison = line_poison_t'(plan.row_poison[message.row]);
       message.txn = txn;
       push_message(2, message);
     end
+  endfunction
+
+  // Lets a held data-buffer grant go in cycle due.
+  function bit release_grant(longint line, longint due);
+    foreach (txns[tag]) begin
+      mkc_tb_home_txn txn = txns[tag];
+      if (txn.line_addr != line || !txn.grant_held) continue;
+      txn.grant_held = 0;
+      if (txn.cmp_due < due + 2 * cfg.rows_per_line + 2)
+        txn.cmp_due = due + 2 * cfg.rows_per_line + 2;
+      push_message(0, new_message(HOME_GRANT, due, txn.slice, txn.tag));
+      return 1;
+    end
+    return 0;
   endfunction
 
   function void queue_completion(mkc_tb_home_txn txn, longint now);
@@ -760,8 +933,10 @@ class mkc_tb_home;
         rxreq.tag       = mkc_tag_t'(message.tag);
       end
       HOME_CREDIT_GRANT: begin
-        check_grant_timing(message.tag, port_cycle);
-        slot_taken[1].delete(message.due);
+        if (!message.planned) begin
+          check_grant_timing(message.tag, port_cycle);
+          slot_taken[1].delete(message.due);
+        end
         reserved_grants[message.slice]++;
         rxreq_valid = 1;
         rxreq.kind  = FAB_CREDIT_GRANT;
@@ -769,12 +944,15 @@ class mkc_tb_home;
         rxreq.tag   = '0;
       end
       HOME_RETRY: begin
-        check_retry_timing(message.tag, port_cycle);
-        slot_taken[0].delete(message.due);
+        if (!message.planned) begin
+          check_retry_timing(message.tag, port_cycle);
+          slot_taken[0].delete(message.due);
+        end
         ref_model.fabric_retry(message.tag, port_cycle);
+        retry_number[message.tag] = next_retry_number++;
         rxrsp_valid  = 1;
         rxrsp.kind   = FAB_RETRY;
-        rxrsp.status = FAB_OK;
+        rxrsp.status = mkc_fab_status_e'(message.status);
         rxrsp.slice  = mkc_slice_t'(message.slice);
         rxrsp.tag    = mkc_tag_t'(message.tag);
       end

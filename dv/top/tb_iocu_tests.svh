@@ -1,9 +1,11 @@
 `include "tb_iocu_tests_review.svh"
+`include "tb_iocu_tests_fabric.svh"
 
 // TEST SETUP
 // Test defaults are set before the plusargs are read, so a run line can still override them.
 function automatic void configure_test();
   configure_review_test();
+  configure_fabric_test();
   case (cfg.test)
     "rand": begin
       cfg.w_early_percent = 10;
@@ -109,6 +111,14 @@ task automatic run_test();
     "log_events":        test_log_balance(1);
     "log_overflow_saturate": test_log_overflow_saturate();
     "stream_idle":       test_stream_idle();
+    "fabric_status":        test_fabric_status();
+    "fabric_credit_starve": test_fabric_credit_starve();
+    "fabric_trackers_full": test_fabric_trackers_full();
+    "fabric_retry":         test_fabric_retry();
+    "fabric_timeouts":      test_fabric_timeouts();
+    "fabric_stream_states": test_fabric_stream_states();
+    "fabric_reset_busy":    test_fabric_reset_busy();
+    "fabric_bad_grant":     test_fabric_bad_grant();
     default: mkc_tb_error($sformatf("unknown test %s", cfg.test));
   endcase
 endtask
