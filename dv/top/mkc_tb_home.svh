@@ -147,6 +147,8 @@ class mkc_tb_home;
 
   // CREDIT KNOBS
   bit              credit_hold[4];         // hand out no credit of the counter while set
+  int              handout[4] = '{-1, -1, -1, -1};  // initial credits per counter, -1 tx_credits
+  bit              rx_hold[3];             // send nothing on the home channel while set
   bit              check_rx_credits;       // check the bridge's own RX credit returns
   longint          rx_first_cycle;
   int              rx_sent[3];             // messages at the port since reset
@@ -323,7 +325,9 @@ class mkc_tb_home;
       reset_seen     = 0;
       handout_start  = now + 1 + mkc_tb_range(0, 2);
       rx_first_cycle = now + 1;
-      for (int counter = 0; counter < 4; counter++) handout_left[counter] = cfg.tx_credits;
+      for (int counter = 0; counter < 4; counter++) begin
+        handout_left[counter] = (handout[counter] >= 0) ? handout[counter] : cfg.tx_credits;
+      end
     end
 
     // credits in this cycle
@@ -906,7 +910,7 @@ class mkc_tb_home;
     mkc_tb_home_msg message;
     mkc_tb_home_txn txn;
     int             pick = -1;
-    if (rx_credits[channel] <= 0 || out_queue[channel].size() == 0) return;
+    if (rx_hold[channel] || rx_credits[channel] <= 0 || out_queue[channel].size() == 0) return;
     foreach (out_queue[channel][position]) begin
       mkc_tb_home_msg candidate = out_queue[channel][position];
       if (candidate.due > port_cycle) break;

@@ -119,6 +119,7 @@ task automatic run_test();
     "fabric_stream_states": test_fabric_stream_states();
     "fabric_reset_busy":    test_fabric_reset_busy();
     "fabric_bad_grant":     test_fabric_bad_grant();
+    "fabric_one_credit":    test_fabric_one_credit();
     default: mkc_tb_error($sformatf("unknown test %s", cfg.test));
   endcase
 endtask

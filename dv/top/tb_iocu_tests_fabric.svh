@@ -7,6 +7,7 @@ function automatic void configure_fabric_test();
   case (cfg.test)
     "fabric_status", "fabric_retry", "fabric_timeouts", "fabric_stream_states",
     "fabric_bad_grant": begin
+      if (cfg.test == "fabric_timeouts") home.handout[3] = cfg.rows_per_line;
       cfg.aw_valid_percent = 100;
       cfg.w_valid_percent  = 100;
       cfg.ar_valid_percent = 100;
@@ -34,6 +35,13 @@ function automatic void configure_fabric_test();
       cfg.w_lag_max        = 4;
       cfg.cpu_poll_percent = 0;
     end
+    "fabric_one_credit": begin
+      cfg.tx_credits        = 1;
+      cfg.credit_return_max = 4;
+      cfg.num_bursts        = 300;
+      cfg.w_early_percent   = 10;
+      home.handout[3]       = cfg.rows_per_line;
+    end
     "fabric_reset_busy": begin
       cfg.aw_valid_percent = 100;
       cfg.w_valid_percent  = 100;
@@ -52,6 +60,11 @@ function automatic mkc_tb_home_plan fabric_plan(longint line, int kind);
   plan.kind = kind;
   home.plan_line(line, plan);
   return plan;
+endfunction
+
+function automatic void fabric_relaxed(mkc_tb_burst burst);
+  burst.relaxed = 1;
+  foreach (burst.ops[position]) burst.ops[position].relaxed = 1;
 endfunction
 
 function automatic void fabric_no_snoop(mkc_tb_burst burst);
@@ -233,7 +246,9 @@ endtask
 // CREDIT STARVATION
 // With few home credits, each bridge credit counter is held at zero in turn while random
 // traffic waits on it, then all four at once. Nothing may be sent without a credit, and
-// everything must finish in order once the credits come back.
+// everything must finish in order once the credits come back. Then the home holds its own
+// messages for a while and sends them back to back, and the bridge must return every RX
+// credit in time.
 function automatic bit fabric_work_waiting(int counter);
   case (counter)
     0: return ref_model.pending_reads.size() > 0;
@@ -287,6 +302,14 @@ task automatic test_fabric_credit_starve();
   end
   wait_cycles(60);
   fabric_starve(0, 3, 400, starved);
+
+  // home messages pile up, then go back to back on all three channels
+  for (int round = 0; round < 3; round++) begin
+    wait_cycles(mkc_tb_range(40, 100));
+    home.rx_hold = '{1, 1, 1};
+    wait_cycles(150);
+    home.rx_hold = '{0, 0, 0};
+  end
   wait_quiet();
   for (int counter = 0; counter < 4; counter++) begin
     if (starved[counter] == 0)
@@ -504,8 +527,7 @@ task automatic test_fabric_retry();
     failing = traffic.make_full_write(stream, failing_line, 1, 8, 0);
     traffic.aw_queue.push_back(failing);
     fabric_refused_read(stream, fresh_line(), 10, 2, 200, burst);
-    burst.relaxed        = 1;
-    burst.ops[0].relaxed = 1;
+    fabric_relaxed(burst);
     wait_quiet();
     if (burst.ops[0].rerror) mkc_tb_error("a read that held a tracker before the failure failed");
     fabric_recover(stream, "refused read across a failure");
@@ -518,12 +540,13 @@ endtask
 // TIMEOUTS IN EACH PHASE
 // With S_TIMEOUT = 1 a tracker times out by t0 + 768 + N + 2. The home answers well after
 // that, in each phase of the transaction: before the data-buffer grant, before the credit grant
-// of a refusal, after the data, before any read flit and, at 256 bits, between the two flits.
+// of a refusal, with the grant in but no data credit, after the data, before any read flit and,
+// at 256 bits, between the two flits.
 task automatic fabric_timeout_case(int stream, int phase, int far);
   longint          line = fresh_line();
   mkc_tb_home_plan plan;
   mkc_tb_burst     burst;
-  bit              is_write = phase < 3;
+  bit              is_write = phase < 3 || phase == 6;
   int              kind = is_write ? int'(ERR_WR_TIMEOUT) : int'(ERR_RD_TIMEOUT);
   logic [31:0]     count_start;
   logic [31:0]     count_end;
@@ -533,7 +556,8 @@ task automatic fabric_timeout_case(int stream, int phase, int far);
       "write after its data",
       "read before any flit",
       "read with one flit in",
-      "read before its credit grant"
+      "read before its credit grant",
+      "write waiting to send its data"
   };
   fabric_counter(kind, count_start);
   case (phase)
@@ -549,14 +573,25 @@ task automatic fabric_timeout_case(int stream, int phase, int far);
       plan.latency = 30;
       plan.row_gap = far;
     end
-    default: fabric_refused_read(stream, line, 32, 2, far, burst);
+    5: fabric_refused_read(stream, line, 32, 2, far, burst);
+    default: begin
+      home.wr_latency_line[line] = far + 50;
+      fabric_starve_data(stream);
+    end
   endcase
-  if (phase == 0 || phase == 2) begin
+  if (phase == 0 || phase == 2 || phase == 6) begin
     burst = traffic.make_full_write(stream, line, 1, 30, 0);
     traffic.aw_queue.push_back(burst);
   end else if (phase == 3 || phase == 4) begin
     burst = traffic.make_full_read(stream, line, 1, 33, 0);
     traffic.ar_queue.push_back(burst);
+  end
+  if (phase == 6) begin
+    int waited = 0;
+    while (home.txn_on_line(line, 1) == null && waited++ < 2000) wait_cycles(1);
+    wait_cycles(far);
+    if (home.data_in(line)) mkc_tb_error("write data went out without a data credit");
+    home.credit_hold[3] = 0;
   end
   wait_quiet();
   fabric_counter(kind, count_end);
@@ -582,6 +617,17 @@ task automatic fabric_timeout_case(int stream, int phase, int far);
               ));
 endtask
 
+// The bridge holds one line of data credits in this test. A first write spends them while the
+// home keeps their returns, so the next write is granted with no data credit left.
+task automatic fabric_starve_data(int stream);
+  mkc_tb_burst filler = traffic.make_full_write(stream, fresh_line(), 1, 34, 0);
+  home.credit_hold[3] = 1;
+  traffic.aw_queue.push_back(filler);
+  while (filler.ops[0].data_cycle < 0) wait_cycles(1);
+  if (home.bridge_credits[3] != 0)
+    mkc_tb_error($sformatf("the bridge still holds %0d data credits", home.bridge_credits[3]));
+endtask
+
 task automatic test_fabric_timeouts();
   int stream = NUM_STREAMS - 1;
   int trackers = (NUM_WR_TRACKERS > NUM_RD_TRACKERS) ? NUM_WR_TRACKERS : NUM_RD_TRACKERS;
@@ -589,7 +635,7 @@ task automatic test_fabric_timeouts();
   start_up();
   set_timeout(stream, 1);
   write_late_mode(stream, 1);
-  for (int phase = 0; phase < 6; phase++) begin
+  for (int phase = 0; phase < 7; phase++) begin
     if (phase == 4 && cfg.rows_per_line == 1) continue;
     fabric_timeout_case(stream, phase, far);
   end
@@ -738,6 +784,16 @@ task automatic test_fabric_stream_states();
   check_counters();
 endtask
 
+// ONE CREDIT PER COUNTER
+// Random traffic with a single credit on each request lane and the response channel, and one
+// line of data credits, returned up to 4 cycles late.
+task automatic test_fabric_one_credit();
+  start_up();
+  traffic.use_streams(NUM_STREAMS < 4 ? NUM_STREAMS : 4);
+  start_random(cfg.num_bursts);
+  wait_quiet();
+endtask
+
 // RESET WITH WORK AT THE HOME
 // Response credits are held under random traffic so completed writes keep their lines blocked,
 // one write and one read are refused with their credit grants far off, and the read lane gets
@@ -757,9 +813,15 @@ task automatic test_fabric_reset_busy();
     int          blocked = 0;
     int          waited = 0;
     int          writes_seen;
-    start_random(30);
     fabric_refused_write(0, fresh_line(), 45, 2, 3000, 0, refused_write);
     fabric_refused_read(0, fresh_line(), 46, 2, 3000, refused_read);
+    fabric_relaxed(refused_read);
+    while (home.refused.size() < 2 && waited < 1000) begin
+      wait_cycles(1);
+      waited++;
+    end
+    waited = 0;
+    start_random(30);
     home.credit_hold[2] = 1;
     while (waited < 3000) begin
       wait_cycles(1);
