@@ -4,10 +4,10 @@ function automatic void configure_fabric_test();
     home.check_rx_credits   = 1;
     home.check_resend_order = 1;
   end
+  if (cfg.test == "fabric_timeouts") home.handout[3] = cfg.rows_per_line;
   case (cfg.test)
     "fabric_status", "fabric_retry", "fabric_timeouts", "fabric_stream_states",
     "fabric_bad_grant": begin
-      if (cfg.test == "fabric_timeouts") home.handout[3] = cfg.rows_per_line;
       cfg.aw_valid_percent = 100;
       cfg.w_valid_percent  = 100;
       cfg.ar_valid_percent = 100;
@@ -80,15 +80,6 @@ function automatic mkc_tb_burst fabric_narrow_read(int stream, longint line, int
   burst.split(cfg.row_bytes, traffic.next_op_uid);
   return burst;
 endfunction
-
-task automatic fabric_wait(string what, int limit, ref bit done);
-  int waited = 0;
-  while (!done && waited < limit) begin
-    wait_cycles(1);
-    waited++;
-  end
-  if (!done) mkc_tb_error($sformatf("%s did not happen within %0d cycles", what, limit));
-endtask
 
 task automatic fabric_wait_request(mkc_tb_line_op op, string what, int limit);
   int waited = 0;
@@ -437,12 +428,14 @@ task automatic fabric_refused_write(int stream, longint line, int id, int retry_
 endtask
 
 task automatic fabric_refused_read(int stream, longint line, int id, int retry_delay,
-                                   int grant_offset, output mkc_tb_burst burst);
+                                   int grant_offset, output mkc_tb_burst burst,
+                                   input int retry_status = 0);
   mkc_tb_home_plan plan = fabric_plan(line, 0);
   plan.refuse        = 1;
   plan.place_refusal = 1;
   plan.retry_delay   = retry_delay;
   plan.grant_offset  = grant_offset;
+  plan.retry_status  = retry_status;
   burst = traffic.make_full_read(stream, line, 1, id, 0);
   traffic.ar_queue.push_back(burst);
 endtask
@@ -463,7 +456,8 @@ task automatic test_fabric_retry();
     retries_before = home.retries;
     if (round < 4) fabric_refused_write(stream, fresh_line(), 1, delays[shape], offsets[shape],
                                         (shape == 3) ? 2 : 0, burst);
-    else fabric_refused_read(stream, fresh_line(), 2, delays[shape], offsets[shape], burst);
+    else fabric_refused_read(stream, fresh_line(), 2, delays[shape], offsets[shape], burst,
+                             (shape == 3) ? 3 : 0);
     wait_quiet();
     if (home.retries != retries_before + 1)
       mkc_tb_error($sformatf("round %0d: the request was not refused", round));
@@ -550,7 +544,7 @@ task automatic fabric_timeout_case(int stream, int phase, int far);
   int              kind = is_write ? int'(ERR_WR_TIMEOUT) : int'(ERR_RD_TIMEOUT);
   logic [31:0]     count_start;
   logic [31:0]     count_end;
-  string           names[6] = '{
+  string           names[7] = '{
       "write before its grant",
       "write before its credit grant",
       "write after its data",
@@ -828,7 +822,7 @@ task automatic test_fabric_reset_busy();
       waited++;
       blocked = 0;
       foreach (memory.lines[line]) if (memory.lines[line].blocked) blocked++;
-      if (blocked >= 2 && home.refused.size() >= 2) break;
+      if (blocked >= 2 && home.refused.size() >= 2 && home.bridge_credits[2] == 0) break;
     end
     home.credit_hold[0] = 1;
     wait_cycles(mkc_tb_range(5, 30));
@@ -932,5 +926,6 @@ task automatic test_fabric_bad_grant();
   fabric_refused_write(0, review_line_on_slice(fresh_line(), folded), 1, 2, 120, 0, burst);
   wait_quiet();
   if (!burst.ops[0].committed) mkc_tb_error("the refused write did not commit");
-  $display("RESULT fabric_bad_grant protocol_records=%0d", count_end - count_start);
+  $display("RESULT fabric_bad_grant protocol_records=%0d log_head0=0x%08h", count_end - count_start,
+           head);
 endtask
