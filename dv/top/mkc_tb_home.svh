@@ -506,6 +506,12 @@ class mkc_tb_home;
     last_resend[slice][write_lane] = number;
   endfunction
 
+  function int grants_owed();
+    int count = 0;
+    foreach (out_queue[0][position]) if (out_queue[0][position].kind == HOME_CREDIT_GRANT) count++;
+    return count;
+  endfunction
+
   // A credit grant for a test, outside any refusal.
   function void inject_credit_grant(int slice, longint due);
     mkc_tb_home_msg grant = new_message(HOME_CREDIT_GRANT, due, slice, 0);

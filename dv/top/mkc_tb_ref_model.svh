@@ -320,12 +320,25 @@ class mkc_tb_ref_model;
     return result;
   endfunction
 
+  // Two events whose windows overlap can take effect in either order, for example a failure at
+  // the port in the cycle of a re-enable access.
   function bit [2:0] stream_states_at(int stream, longint cycle);
-    bit [2:0] states = 3'b001;
+    bit [2:0]           states = 3'b001;
+    bit [2:0]           before_previous = 3'b001;
+    mkc_tb_stream_event previous;
     foreach (stream_events[stream][position]) begin
       mkc_tb_stream_event event_item = stream_events[stream][position];
-      if (cycle > event_item.high) states = apply_event(states, event_item.kind);
-      else if (cycle >= event_item.low) states = states | apply_event(states, event_item.kind);
+      bit [2:0]           entering = states;
+      if (cycle > event_item.high) begin
+        states = apply_event(states, event_item.kind);
+        if (previous != null && cycle > previous.high && event_item.low <= previous.high) begin
+          states |= apply_event(apply_event(before_previous, event_item.kind), previous.kind);
+        end
+      end else if (cycle >= event_item.low) begin
+        states = states | apply_event(states, event_item.kind);
+      end
+      before_previous = entering;
+      previous        = event_item;
     end
     return states;
   endfunction

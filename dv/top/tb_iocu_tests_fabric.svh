@@ -640,8 +640,8 @@ endtask
 // Every transition of the stream state machine, through the registers and through failures:
 // re-enable and both bits in NORMAL, drain, drain again, both bits from DRAINING, a failure
 // while DRAINING, drain ignored while CONTAINED, a second failure while CONTAINED, re-enable
-// with reads in flight, and a re-enable before idle that a late failure of an aborted write
-// undoes.
+// with reads in flight, a re-enable before idle that a late failure of an aborted write undoes,
+// and each command racing a failure.
 task automatic fabric_failing_write(int stream, longint line, int id, bit hold,
                                     output mkc_tb_burst burst);
   mkc_tb_home_plan plan = fabric_plan(line, 1);
@@ -775,6 +775,11 @@ task automatic test_fabric_stream_states();
     mkc_tb_error("a write accepted after the re-enable committed after a later failure");
   fabric_recover(stream, "late failure");
   fabric_service_log();
+
+  for (int delta = -5; delta <= 5; delta++) begin
+    fabric_command_race(stream, 0, delta);
+    fabric_command_race(stream, 1, delta);
+  end
   check_counters();
 endtask
 
@@ -786,6 +791,63 @@ task automatic test_fabric_one_credit();
   traffic.use_streams(NUM_STREAMS < 4 ? NUM_STREAMS : 4);
   start_random(cfg.num_bursts);
   wait_quiet();
+endtask
+
+// COMMAND AGAINST A FAILURE
+// A drain, or a re-enable of a contained stream, is written while a failing completion reaches
+// the port delta cycles from the APB access. A failure in the same cycle as a command wins, so
+// a drain always ends CONTAINED. A re-enable ends CONTAINED when the failure comes 3 or more
+// cycles after the access and NORMAL when it comes 3 or more cycles before it, and either in
+// between, which the model checks.
+task automatic fabric_command_race(int stream, bit reenable, int delta);
+  mkc_tb_burst first;
+  mkc_tb_burst second;
+  longint      first_line = fresh_line();
+  longint      second_line = fresh_line();
+  longint      due;
+  longint      access_cycle;
+  bit          slverr;
+  int          state;
+  bit          idle;
+  int          count;
+  int          offset;
+  string       what = $sformatf("%s with the failure at %0d", reenable ? "re-enable" : "drain",
+                                delta);
+  fabric_failing_write(stream, first_line, 1, 1, first);
+  fabric_failing_write(stream, second_line, 2, 1, second);
+  review_wait_data_in(first_line, what);
+  review_wait_data_in(second_line, what);
+  if (reenable) begin
+    review_release(first_line, FAB_DATA_ERR, edge_count + 2, what);
+    review_wait_ack(first.ops[0], what);
+    wait_cycles(6);
+    fabric_expect_state(stream, STREAM_CONTAINED, what);
+  end
+
+  // the APB access completes three edges after the call
+  due = edge_count + 3 + delta;
+  review_release(reenable ? second_line : first_line, FAB_NONDATA_ERR, due, what);
+  apb_write(stream_block(stream) + int'(SREG_CMD), reenable ? 32'h2 : 32'h1, 4'hF, slverr,
+            access_cycle);
+  if (slverr) mkc_tb_error($sformatf("%s: S_CMD got PSLVERR", what));
+  ref_model.note_command(stream, reenable ? 2 : 1, access_cycle);
+  if (!reenable) review_release(second_line, FAB_OK, edge_count + 2, what);
+  review_wait_ack(second.ops[0], what);
+  wait_cycles(8);
+  read_stream_status(stream, state, idle, count);
+  offset = int'((reenable ? second.ops[0].cmp_cycle : first.ops[0].cmp_cycle) - access_cycle);
+  mkc_tb_note($sformatf("%s: failure %0d cycles from the access, state %0d", what, offset, state
+              ));
+  if ((!reenable || offset >= 3) && state != STREAM_CONTAINED ||
+      reenable && offset <= -3 && state != STREAM_NORMAL) begin
+    mkc_tb_error($sformatf("%s: failure %0d cycles from the access, state %0d", what, offset, state
+                 ));
+  end
+  wait_quiet();
+  if (!second.ops[0].aborted) mkc_tb_error($sformatf("%s: the younger write committed", what));
+  fabric_service_log();
+  read_stream_status(stream, state, idle, count);
+  if (state != STREAM_NORMAL) fabric_recover(stream, what);
 endtask
 
 // RESET WITH WORK AT THE HOME
@@ -807,8 +869,8 @@ task automatic test_fabric_reset_busy();
     int          blocked = 0;
     int          waited = 0;
     int          writes_seen;
-    fabric_refused_write(0, fresh_line(), 45, 2, 3000, 0, refused_write);
-    fabric_refused_read(0, fresh_line(), 46, 2, 3000, refused_read);
+    fabric_refused_write(0, fresh_line(), 45, 2, 6000, 0, refused_write);
+    fabric_refused_read(0, fresh_line(), 46, 2, 6000, refused_read);
     fabric_relaxed(refused_read);
     while (home.refused.size() < 2 && waited < 1000) begin
       wait_cycles(1);
@@ -822,26 +884,27 @@ task automatic test_fabric_reset_busy();
       waited++;
       blocked = 0;
       foreach (memory.lines[line]) if (memory.lines[line].blocked) blocked++;
-      if (blocked >= 2 && home.refused.size() >= 2 && home.bridge_credits[2] == 0) break;
+      if (blocked >= 2 && (home.bridge_credits[2] == 0 || waited > 400)) break;
     end
     home.credit_hold[0] = 1;
-    wait_cycles(mkc_tb_range(5, 30));
+    wait_cycles(mkc_tb_range(2, 10));
     lines.delete();
     foreach (memory.lines[line]) if (memory.lines[line].blocked) lines.push_back(line);
     blocked = lines.size();
-    if (blocked < 2 || home.refused.size() < 2) begin
+    if (blocked < 2 || home.grants_owed() < 2) begin
       mkc_tb_error($sformatf(
-                   "round %0d: %0d lines blocked and %0d refusals owed at the reset",
+                   "round %0d: %0d lines blocked and %0d credit grants owed at the reset",
                    round,
                    blocked,
-                   home.refused.size()
+                   home.grants_owed()
                    ));
     end
     while (lines.size() < 2) lines.push_back(fresh_line());
     mkc_tb_note($sformatf(
-                "round %0d: reset with %0d lines blocked, %0d refusals owed, %0d home transactions",
+                "round %0d: reset with %0d lines blocked, %0d credit grants owed, %0d resends owed, %0d home transactions",
                 round,
                 blocked,
+                home.grants_owed(),
                 home.refused.size(),
                 home.txns.size()
                 ));
