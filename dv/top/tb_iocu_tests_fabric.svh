@@ -776,7 +776,7 @@ task automatic test_fabric_stream_states();
   fabric_recover(stream, "late failure");
   fabric_service_log();
 
-  for (int delta = -5; delta <= 5; delta++) begin
+  for (int delta = -6; delta <= 6; delta++) begin
     fabric_command_race(stream, 0, delta);
     fabric_command_race(stream, 1, delta);
   end
@@ -825,8 +825,9 @@ task automatic fabric_command_race(int stream, bit reenable, int delta);
   end
 
   // the APB access completes three edges after the call
-  due = edge_count + 3 + delta;
+  due = edge_count + 12;
   review_release(reenable ? second_line : first_line, FAB_NONDATA_ERR, due, what);
+  while (edge_count < due - delta - 3) wait_cycles(1);
   apb_write(stream_block(stream) + int'(SREG_CMD), reenable ? 32'h2 : 32'h1, 4'hF, slverr,
             access_cycle);
   if (slverr) mkc_tb_error($sformatf("%s: S_CMD got PSLVERR", what));
@@ -968,6 +969,8 @@ task automatic test_fabric_bad_grant();
   int          folded = bad_slice & (NUM_SLICES - 1);
   logic [31:0] count_start;
   logic [31:0] count_end;
+  logic [31:0] errors_start;
+  logic [31:0] errors_end;
   logic [31:0] head;
   mkc_tb_burst burst;
   start_up();
@@ -976,9 +979,11 @@ task automatic test_fabric_bad_grant();
     return;
   end
   fabric_counter(ERR_PROTOCOL, count_start);
+  read_register(stream_block(0) + int'(SREG_ERR_COUNT), errors_start);
   home.inject_credit_grant(bad_slice, edge_count + 2);
   wait_cycles(30);
   fabric_counter(ERR_PROTOCOL, count_end);
+  read_register(stream_block(0) + int'(SREG_ERR_COUNT), errors_end);
   if (count_end != count_start + 1)
     mkc_tb_error($sformatf("COUNTER[ERR_PROTOCOL] went from %0d to %0d", count_start, count_end));
   read_register(int'(REG_LOG_HEAD0), head);
@@ -989,6 +994,6 @@ task automatic test_fabric_bad_grant();
   fabric_refused_write(0, review_line_on_slice(fresh_line(), folded), 1, 2, 120, 0, burst);
   wait_quiet();
   if (!burst.ops[0].committed) mkc_tb_error("the refused write did not commit");
-  $display("RESULT fabric_bad_grant protocol_records=%0d log_head0=0x%08h", count_end - count_start,
-           head);
+  $display("RESULT fabric_bad_grant protocol_records=%0d log_head0=0x%08h stream0_errors=%0d",
+           count_end - count_start, head, errors_end - errors_start);
 endtask
