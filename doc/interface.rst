@@ -622,6 +622,16 @@ sends at most one acknowledge per cycle.
 
 Back-to-back strict writes of one stream can commit in consecutive cycles.
 
+A write that has not failed and has not been aborted is ready for its
+acknowledge from the second cycle after its OK completion is at the port. A
+strict write is in addition ready no earlier than the cycle after the
+acknowledge of each older write of its stream is at the port, except for older
+writes that were dropped, failed or were aborted. A ready write is acknowledged
+within 2·``NUM_WR_TRACKERS`` + 1 cycles, counted over consecutive cycles in
+which the response credit counter is at 2 or more and picks for its stream are
+not held after a failure (see `Write failure`_). A cycle that breaks either
+condition starts the count again.
+
 Read fences
 -----------
 
@@ -951,7 +961,8 @@ effect, and is logged as ``ERR_PROTOCOL``. These are:
 * a data-buffer grant or a retry for a tag with no request outstanding, or a
   data-buffer grant naming a read tag,
 * a completion for a write that has not sent its data, or that already has a
-  completion, or a completion naming a read tag,
+  completion, or a completion naming a read tag (a completion at the port in
+  the cycle the write's last data flit is at ``fab_txdat`` is expected),
 * a read data flit for a write tag, for a row that has already arrived, for a
   read with no request outstanding, or with beat 1 at 512 bits,
 * any message with a tag of ``NUM_WR_TRACKERS + NUM_RD_TRACKERS`` or more.
@@ -1084,8 +1095,9 @@ limits:
   read from the fabric. Picks and releases for the stream resume only after
   the abort has marked every younger write.
 * No acknowledge with commit for a younger write of the stream is at the port
-  in cycle F+4 or later. Commits up to F+3 are allowed, because the bridge may
-  already have picked them.
+  in cycle F+4 or later, until the stream is re-enabled. Commits up to F+3 are
+  allowed, because the bridge may already have picked them. Writes accepted
+  after the re-enable are not affected.
 * An AW or AR of the stream accepted in cycle F+4 or later is answered without
   the fabric. For one accepted between F and F+3 the outcome is free within
   the rules above.

@@ -167,40 +167,85 @@ Every configuration runs the top-level tests. The configurations are named in
 Cover points
 ============
 
-Each of these must be hit in the regression. They are written as cover
-properties in the bound checkers.
+Each point is a named cover property in the checker bound to the unit that
+sees it, and each must be hit at least once in the regression. A point counts
+as hit when any instance hits it in any run of any configuration, so a point
+that exists at one data width only is hit in a configuration of that width.
+Verilator does not check the sequence operators ``or``, ``within`` and
+``[->N]``, so every point is a plain condition, or a short ``##1`` chain, over
+registered helper signals.
 
-* A write allocates in the cycle an older write of its stream retires.
+Ordering engine:
+
+* A write allocates in the cycle an older write of its stream retires, and in
+  the cycle one is picked.
 * A strict read snapshots its fence in the cycle a write it would wait on
   completes or retires.
 * The fence queue is full and a strict read waits in the FIFO.
 * Strict writes of one stream commit in consecutive cycles.
 * Commit and abort picks alternate.
-* A credit grant arrives before its retry, and a retry before its grant.
-* A retry finds an unmatched credit grant and is resent at once.
-* A request of an aborted write is resent.
-* A timeout fires in the cycle its completion or last flit arrives.
-* A write times out before its grant, and a read times out with a flit
-  already in.
-* An abort broadcast marks an op in the cycle it is split.
-* A dropped write waits for its W data, and one waits for its predecessor.
-* A three-deep same-line chain spans three streams and the middle one is
-  contained.
-* An AW and an AR on one line are accepted in one cycle.
+* A new op looks up its line in the cycle the tail of that line leaves.
+* A write and a read of one line are allocated in one cycle.
+* A relaxed read burst joins the strict FIFO behind a fenced burst of its ID.
+* A strict read enters the fence FIFO in the abort cycle of its stream.
 * A relaxed younger write holds an OK completion when an older write fails.
-* A failure arrives after every younger write of the stream has completed.
-* A second failure arrives in a CONTAINED stream.
-* A stream is re-enabled with reads in flight, and with a marked burst still
-  being split.
-* A partial write has a double-bit error in an enabled chunk, and one in a
-  chunk with no strobed byte.
+* A write fails after every younger write of its stream has completed.
+* A three-deep same-line chain spans three streams and the middle write is
+  aborted by containment.
+* Every write tracker is live, and every read tracker is live.
+* An acknowledge waits while the response credit counter is zero.
+
+Trackers:
+
+* A request of an aborted write is resent.
+* A write times out in the cycle its completion arrives, and a read in the
+  cycle its last flit arrives.
+* A write times out before its grant, and, at 256 bits, a read times out
+  with one flit of its line already in.
+* A dropped write waits for its W data, and one waits for its predecessor on
+  the line.
+* A retried write is older than strict writes of its stream that already hold
+  OK completions.
+* A write burst allocates in the other B mode while an older burst of its ID
+  still waits for its B.
+
+Fabric port:
+
+* A credit grant arrives after its retry, and one arrives before its retry.
+* A retry finds an unmatched credit grant and its resend follows in the next
+  cycle.
+* The write lane, read lane and data credit counters each reach zero with
+  work waiting.
+
+Front end:
+
+* An abort broadcast marks an op in the cycle it is split.
+* An abort reaches a burst that has been accepted but has not started to
+  split.
+* A stream is re-enabled while a marked burst of it is still being split.
+* A partial line is read from the write buffer with a double-bit error in a
+  strobed chunk, and a line is read with one in a chunk with no strobed byte.
+
+Containment:
+
+* Every stream state transition: NORMAL to CONTAINED, NORMAL to DRAINING,
+  DRAINING to CONTAINED, CONTAINED to NORMAL and DRAINING to NORMAL.
+* A failure arrives in a CONTAINED stream.
+* A stream is re-enabled while it has reads in flight.
+* A log record is lost, and a log pop meets a new record.
+
+Ports:
+
+* Every burst type (FIXED, INCR and WRAP) is accepted on AW and on AR.
+* Every narrow size is accepted on AW and on AR, 1 to 16 bytes at 256 bits
+  and 1 to 32 bytes at 512 bits.
 * A WRAP burst wraps inside one line, at both widths.
-* A FIXED burst, and an INCR burst crossing 4 KB.
+* An INCR burst crosses 4 KB.
+* An AW and an AR on one line are accepted in one cycle.
 * R beats of different IDs interleave under RREADY backpressure.
-* Early and late bursts of one ID alternate.
-* The log overflows, and a log pop meets a new record.
-* Every TX credit counter reaches zero with work waiting.
-* Reset arrives with lines blocked and credits reserved at the home.
+* Every request opcode is sent, and every completion and read flit status
+  (OK, data error, non-data error) is received.
+* Reset arrives while the home holds blocked lines and reserved credits.
 
 Requirements and tests
 ======================
@@ -330,6 +375,138 @@ Requirements and tests
    * - Every row of the design review
      - See *Design review*
      - see *Design review*
+
+Formal proofs
+=============
+
+The proofs of ``make formal`` run SymbiYosys at 4 write and 4 read trackers and
+2 streams, and at the top level also at 2 slices and 256 bits. A proof counts
+only when it ends in PASS, and a bounded proof says nothing past its depth. The
+times below were measured on the shared development machine at a load average
+between 20 and 30.
+
+Commit order, responses and the acknowledge bound
+-------------------------------------------------
+
+The top-level proofs drive the bridge from ``mkc_top_env``, which holds only
+assumptions:
+
+* a legal AXI master with bursts of 1 or 2 beats of every type and size and
+  any ID, address and user bits, whose W beats follow their AW (narrower than
+  AXI4) with at most 4 AWs waiting for W data (the response proof also keeps
+  at most 4 reads of its watched ID open),
+* an idle APB port, so no stream is re-enabled or drained and no timeout fires
+  within the depth,
+* a home that keeps the credit rules and is otherwise free, so it can send any
+  grant, completion, retry or data flit, unexpected ones included.
+
+The write and read buffers are replaced by a RAM of the same name whose read
+data is free (``formal/mkc_ram_1r1w_free.sv``). No property below depends on
+line data, so a pass holds for the real buffers too, and every SECDED outcome
+of the buffers can happen, including double-bit errors that fail a write. The
+narrower RAMs, which hold burst and line fields, stay real.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 10 14 10
+
+   * - Proof
+     - Property
+     - Level
+     - Method
+     - Time
+   * - ``formal_mkc_top_order``
+     - A strict commit acknowledge finds every older write of its stream
+       acknowledged, dropped, or failed or aborted before it was allocated. No
+       write younger than a failure seen in cycle F commits in F+4 or later.
+       Every acknowledge names a live write. A ready write is acknowledged
+       within the bound of *Mackerel-IOCU interface*, section "Write commit
+       order"
+     - top
+     - BMC, depth 24
+     - 82 s
+   * - ``formal_mkc_top_order_cover``
+     - A second failure in one stream (step 18), the first commit (20), a
+       commit within F+3 of a failure and an abort acknowledge (21), and a
+       strict commit after an older write of its stream (22) are reached, with
+       reads left out
+     - top
+     - cover, depth 23
+     - 178 s
+   * - ``formal_mkc_top_resp_b``
+     - For one watched write ID: a B only for a burst past its WLAST in an
+       earlier cycle, and a B held until taken
+     - top
+     - BMC, depth 15
+     - 58 s
+   * - ``formal_mkc_top_resp_r``
+     - For one watched read ID: an R beat only for an AR accepted in an
+       earlier cycle, RLAST exactly on the last beat of the oldest open burst,
+       and an R beat held until taken
+     - top
+     - BMC, depth 17
+     - 66 s
+   * - ``formal_mkc_top_resp_cover``
+     - A B taken with two B of the ID owed (step 9), a multi-beat R burst
+       ending with another one open (14) and an OKAY R beat from the fabric
+       (16) are reached
+     - top
+     - cover, depth 17
+     - 53 s
+   * - ``formal_mkc_oe_progress``
+     - A commit candidate of ``mkc_oe_commit_select`` goes unpicked for at
+       most 2·``NUM_WR_TRACKERS`` - 1 cycles of a run in which it stays a
+       candidate and the response credit is available
+     - unit
+     - k-induction, depth 8
+     - 1 s
+   * - ``formal_mkc_oe_progress_cover``
+     - The pick comes in the last cycle of the bound
+     - unit
+     - cover, depth 12
+     - 2 s
+
+Notes on the top-level order proof:
+
+* Age, stream and relaxed bit of a write come from its allocation inside the
+  top, and so do drops and abort marks, which no port shows. Acknowledges,
+  completions and data flits are taken at the ports.
+* A failure counts from cycle F as defined in *Mackerel-IOCU interface*,
+  section "Write failure", for an error completion. The tracker's own failure
+  event covers buffer double-bit errors (in cycle F as well) and any failure
+  the port view misses.
+* The exception for a write that failed or was aborted before the younger AW
+  was accepted is checked at the younger write's allocation, which comes later.
+  The F+4 rule covers the writes in between.
+
+The acknowledge bound is proved in two parts. ``formal_mkc_oe_progress``
+proves the arbitration by k-induction on the commit selection alone. It
+assumes that a candidate stays one until its pick or a hold of its stream, and
+the bound checker asserts this on the ordering engine in every
+simulation (assume-guarantee). The top-level BMC checks the whole bound at the
+ports within its depth, which is too short for four writes to compete.
+
+Every property has a concurrent SVA twin in
+``dv/checkers/mkc_iocu_order_props.sv``, bound at the top. The twins check the
+response rules for every ID rather than a watched one and let W lead AW. They
+restart the failure clock of a stream when it returns to NORMAL, because the
+simulations re-enable streams. We ran 21 top-level runs with them on and all
+passed: ``top_rand`` on the default, small and mixed configurations, four
+``top_rand_errors_*`` runs, ``top_second_failure_*``,
+``top_reenable_fence_mixed``, ``top_split_abort_flag_mixed``,
+``top_chain_contained_mixed``, ``top_relaxed_fence_*``, ``top_early_b_default``,
+``top_late_b_default`` and five runs with retries, drops, timeouts or a reset.
+With the two bounds tightened, relaxed writes put under the order rule and the
+B and RLAST expectations shifted by one, ``top_rand_small`` fails on each of
+those assertions, so the twins do see the events they check.
+
+Not proved here: that every accepted burst gets its B or R burst at all (the
+proofs rule out extra, early and misplaced responses only), longer bursts,
+drain, re-enable and timeouts at the top level, and anything past the BMC
+depths. Design review rows R9 and R14 name the property that no write commits
+after a failure in its stream, which ``formal_mkc_top_order`` checks. Its
+covers reach a commit next to a failure and a second failure in one stream
+within the depth.
 
 Make targets
 ============

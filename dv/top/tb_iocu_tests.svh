@@ -70,6 +70,8 @@ function automatic void configure_test();
     end
     "rand_errors", "retry_older", "fail_after_completed", "timeout_race", "reenable_reads",
     "drain_reenable", "relaxed_fence", "wbuf_ded", "unsplit_at_failure": configure_error_test();
+    "rbuf_errors", "axi_bursts", "axi_limits", "regs_walk", "log_full",
+    "int_clear_race": configure_axi_test();
     default: ;
   endcase
 endfunction
@@ -111,6 +113,13 @@ task automatic run_test();
     "log_events":        test_log_balance(1);
     "log_overflow_saturate": test_log_overflow_saturate();
     "stream_idle":       test_stream_idle();
+    "rbuf_errors":       test_rbuf_errors();
+    "axi_bursts":        test_axi_bursts();
+    "axi_limits":        test_axi_limits();
+    "regs_walk":         test_regs_walk();
+    "log_full":          test_log_full();
+    "int_mask_reserved": test_int_mask_reserved();
+    "int_clear_race":    test_int_clear_race();
     "fabric_status":        test_fabric_status();
     "fabric_credit_starve": test_fabric_credit_starve();
     "fabric_trackers_full": test_fabric_trackers_full();
@@ -536,3 +545,4 @@ endtask
 
 `include "tb_iocu_tests_errors.svh"
 `include "tb_iocu_tests_mutants.svh"
+`include "tb_iocu_tests_axi.svh"
