@@ -1239,7 +1239,9 @@ also count in that stream's error count (16 bits, saturating).
      - Line address of that tracker, 0 when tag valid is 0
 
 Tag valid is 0 for ``ERR_STREAM_RANGE`` and for a message whose tag is outside
-every tracker. The stream and line address of a record are those the tracker
+every tracker. Such a message, and a credit grant from a slice of
+``NUM_SLICES`` or more, has no stream of its own, so its record carries
+stream 0 and it counts in the error count of stream 0. The stream and line address of a record are those the tracker
 held when the event happened, even if the record waits and the tracker is
 reused before it enters the log. For ``ERR_PROTOCOL`` with a tag inside the
 tracker range they are those of the tracker the tag names, which are only
