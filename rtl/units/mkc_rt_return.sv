@@ -75,7 +75,6 @@ module mkc_rt_return
     logic                has_data;    // tagged and not timed out
     logic                row_error;   // fabric status error on this row
     logic [POISON_W-1:0] poison;
-    logic                row_start;   // first beat read from this row of the line
     logic                last;
     mkc_axi_id_t         id;
     mkc_stream_t         stream;
@@ -167,7 +166,6 @@ module mkc_rt_return
     beat_e.has_data  = line_head.has_tag & ~tt_rp_timed_out[line_sel];
     beat_e.row_error = tt_rp_row_error[line_sel][beat_row];
     beat_e.poison    = tt_rp_row_poison[line_sel][beat_row];
-    beat_e.row_start = (beat_q == '0) | (beat_q == first_beats);
     beat_e.last      = beat_last & line_head.burst_end;
     beat_e.id        = line_head.id;
     beat_e.stream    = line_head.stream;
@@ -271,16 +269,16 @@ module mkc_rt_return
   assign rp_bt_burst_retire.tag   = r_out.burst;
 
   // BUFFER ERROR LOG
-  // Logged once per row of a line, although narrow beats read the row again. The row is
-  // announced from s1, while its tag still holds the line, so containment can take the
-  // line address before a last-beat tag is reused.
-  assign rp_cu_row_check.valid = valid_s1 & beat_s1.row_start & beat_s1.has_data;
+  // Every beat that reads the buffer is checked, so narrow beats of one row each log the
+  // row's error. The row is announced from s1, while its tag still holds the line, so
+  // containment can take the line address before a last-beat tag is reused.
+  assign rp_cu_row_check.valid = valid_s1 & beat_s1.has_data;
   assign rp_cu_row_check.tag   = beat_s1.tag;
 
   mkc_err_event_t ecc_err_d;
 
   always_comb begin
-    ecc_err_d.valid     = valid_s2 & beat_s2.row_start & (double_s2 | single_s2);
+    ecc_err_d.valid     = valid_s2 & (double_s2 | single_s2);
     ecc_err_d.kind      = double_s2 ? ERR_RBUF_DED : EVT_RBUF_SEC;
     ecc_err_d.stream    = beat_s2.stream;
     ecc_err_d.tag_valid = 1'b1;
