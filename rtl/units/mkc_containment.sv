@@ -403,12 +403,16 @@ module mkc_containment
   end
 
   // ERROR LOG HOLDING REGISTERS
-  // Each source keeps one record waiting for the log; a second record from the same
-  // source while the first still waits is lost and counted as an overflow.
+  // Each source keeps one record waiting for the log. A second record from the same
+  // source while the first still waits is lost. A record is also dropped as lost while
+  // the log is full, so that every counted event is in the log, popped or lost.
   mkc_err_event_t         hold_q [NUM_SOURCES];
   mkc_line_addr_t         hold_line_q [NUM_SOURCES];
   logic [NUM_SOURCES-1:0] hold_valid;
   logic [NUM_SOURCES-1:0] hold_take;
+  logic [NUM_SOURCES-1:0] hold_busy;
+  logic [NUM_SOURCES-1:0] hold_drop;
+  logic [NUM_SOURCES-1:0] hold_clear;
   logic [NUM_SOURCES-1:0] hold_lost;
   logic [NUM_SOURCES-1:0] hold_load;
   logic                   log_push;
@@ -438,8 +442,11 @@ module mkc_containment
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
-      hold_lost[p] = event_q[p].valid & hold_q[p].valid & ~(hold_take[p] & log_push_ready);
-      hold_load[p] = event_q[p].valid & ~hold_lost[p];
+      hold_busy[p]  = hold_q[p].valid & log_push_ready & ~hold_take[p];
+      hold_drop[p]  = hold_q[p].valid & ~log_push_ready;
+      hold_clear[p] = hold_drop[p] | (hold_take[p] & log_push_ready);
+      hold_lost[p]  = hold_drop[p] | (event_q[p].valid & hold_busy[p]);
+      hold_load[p]  = event_q[p].valid & ~hold_busy[p];
     end
   end
 
@@ -452,7 +459,7 @@ module mkc_containment
       for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
         if (hold_load[p]) begin
           hold_q[p] <= event_q[p];
-        end else if (hold_take[p] && log_push_ready) begin
+        end else if (hold_clear[p]) begin
           hold_q[p].valid <= 1'b0;
         end
       end
