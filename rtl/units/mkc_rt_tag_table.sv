@@ -67,7 +67,6 @@ module mkc_rt_tag_table
   logic [ROWS-1:0]      rows_q         [NRD];
   logic [NRD-1:0]       timed_out_q;
   logic [NRD-1:0]       read_out_q;    // last R beat read from the buffer
-  logic [NRD-1:0]       logged_q;      // data error of the line already logged
   logic [NRD-1:0]       nosnoop_q;
   logic [NRD-1:0]       relaxed_q;
   mkc_stream_t          stream_q       [NRD];
@@ -80,7 +79,6 @@ module mkc_rt_tag_table
   logic [NRD-1:0]       flit_vec;
   logic [NRD-1:0]       timeout_vec;
   logic [NRD-1:0]       read_done_vec;
-  logic [NRD-1:0]       log_vec;
   logic [NRD-1:0]       idle_vec;
   logic [NRD-1:0]       unsent_drop_vec;
 
@@ -121,7 +119,9 @@ module mkc_rt_tag_table
   logic flit_expected;
   logic flit_complete;
   logic flit_timed_out;
-  logic flit_bad;
+  logic line_error;
+  logic line_poison;
+  logic line_bad;
   logic timeout_accept;
 
   always_comb begin
@@ -134,7 +134,6 @@ module mkc_rt_tag_table
       flit_vec[t] = flit_expected & (fp_rt_rx_dat.tag == mkc_idx_t'(t));
       timeout_vec[t] = timeout_accept & (cu_rt_timeout.tag == mkc_idx_t'(t));
       read_done_vec[t] = rp_tt_read_done.valid & (rp_tt_read_done.tag == mkc_idx_t'(t));
-      log_vec[t] = flit_vec[t] & flit_bad;
     end
   end
 
@@ -160,8 +159,22 @@ module mkc_rt_tag_table
                        & ((flit_state == LINE_SENT) | (flit_state == LINE_DATA))
                        & ((flit_rows & flit_row) == '0);
   assign flit_complete = flit_expected & (&(flit_rows | flit_row));
-  assign flit_bad      = ~flit_timed_out & ~logged_q[flit_sel]
-                       & ((fp_rt_rx_dat.status != FAB_OK) | (fp_rt_rx_poison != '0));
+
+  // LINE STATUS
+  // Status and poison of the rows already in are read back from the row arrays, so the
+  // last flit logs the whole line.
+  always_comb begin
+    line_error  = (fp_rt_rx_dat.status != FAB_OK);
+    line_poison = (fp_rt_rx_poison != '0);
+    for (int unsigned r = 0; r < ROWS; r++) begin
+      if (flit_rows[r]) begin
+        line_error  = line_error | row_error_q[flit_sel][r];
+        line_poison = line_poison | (row_poison_q[flit_sel][r] != '0);
+      end
+    end
+  end
+
+  assign line_bad = flit_complete & ~flit_timed_out & (line_error | line_poison);
 
   // The late data of a timed-out line is only counted, never written, because its
   // beats have already been answered.
@@ -246,7 +259,6 @@ module mkc_rt_tag_table
       end
       timed_out_q <= '0;
       read_out_q  <= '0;
-      logged_q    <= '0;
     end else begin
       for (int unsigned t = 0; t < NRD; t++) begin
         if (state_en[t]) begin
@@ -260,9 +272,6 @@ module mkc_rt_tag_table
         end
         if (alloc_vec[t] | read_done_vec[t]) begin
           read_out_q[t] <= read_done_vec[t];
-        end
-        if (alloc_vec[t] | log_vec[t]) begin
-          logged_q[t] <= log_vec[t];
         end
       end
     end
@@ -336,9 +345,8 @@ module mkc_rt_tag_table
   assign release_d.tag   = flit_complete ? fp_rt_rx_dat.tag : mkc_idx_t'(unsent_drop_index);
 
   always_comb begin
-    data_err_d.valid     = fp_rt_rx_dat.valid & (~flit_expected | flit_bad);
-    data_err_d.kind      = ~flit_expected ? ERR_PROTOCOL
-                         : (fp_rt_rx_dat.status != FAB_OK) ? ERR_RD_DATA : ERR_RD_POISON;
+    data_err_d.valid     = fp_rt_rx_dat.valid & (~flit_expected | line_bad);
+    data_err_d.kind      = ~flit_expected ? ERR_PROTOCOL : line_error ? ERR_RD_DATA : ERR_RD_POISON;
     data_err_d.stream    = stream_q[flit_sel];
     data_err_d.tag_valid = 1'b1;
     data_err_d.is_read   = 1'b1;
