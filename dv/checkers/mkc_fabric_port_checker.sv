@@ -451,17 +451,37 @@ module mkc_fabric_port_checker
   assume_buffer_return_requested :
   assume property (buffer_return_requested);
 
-  property line_flits_back_to_back;
+  // The second flit of a line may wait for its credit, but no other flit goes between.
+  logic          data_line_open_q;
+  mkc_fab_wdat_t data_open_flit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_line_open_q <= 1'b0;
+    end else if (fab_txdat_valid) begin
+      data_line_open_q <= !fab_txdat.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fab_txdat_valid) begin
+      data_open_flit_q <= fab_txdat;
+    end
+  end
+
+  property line_flits_not_interleaved;
     @(posedge clk) disable iff (!rst_n)
-      fab_txdat_valid && !fab_txdat.last |=>
-        fab_txdat_valid && (fab_txdat.tag == $past(
-        fab_txdat.tag
-    )) && (fab_txdat.beat == ~$past(
-        fab_txdat.beat
-    ));
+      fab_txdat_valid && data_line_open_q |->
+        (fab_txdat.tag == data_open_flit_q.tag) && (fab_txdat.beat == ~data_open_flit_q.beat);
   endproperty
-  assert_line_flits_back_to_back :
-  assert property (line_flits_back_to_back);
+  assert_line_flits_not_interleaved :
+  assert property (line_flits_not_interleaved);
+
+  property line_starts_at_beat_0;
+    @(posedge clk) disable iff (!rst_n) fab_txdat_valid && !data_line_open_q |-> !fab_txdat.beat;
+  endproperty
+  assert_line_starts_at_beat_0 :
+  assert property (line_starts_at_beat_0);
 
   property data_sent_with_last_flit;
     @(posedge clk) disable iff (!rst_n)

@@ -37,8 +37,8 @@ module mkc_fp_tx_data
 
   localparam int unsigned BEATS_PER_LINE = LINE_BITS / DATA_WIDTH;
   localparam int unsigned INDEX_W = $clog2(NUM_WR_TRACKERS);
-  localparam int unsigned TAKE_W = $clog2(BEATS_PER_LINE + 1);
   localparam logic LAST_BEAT = 1'(BEATS_PER_LINE - 1);
+  localparam logic TWO_ROWS = (BEATS_PER_LINE > 1);
 
   logic [CREDIT_W-1:0]        credit_count;
   logic                       credit_ok;
@@ -47,7 +47,8 @@ module mkc_fp_tx_data
   logic                       arb_valid;
   logic [NUM_WR_TRACKERS-1:0] arb_grant;
   logic [INDEX_W-1:0]         arb_index;
-  logic                       issue_free;
+  logic                       second_due_q;    // first row read, second row waits
+  logic                       second_take;
   logic                       pick;
 
   logic                       issue_valid_s1;
@@ -64,11 +65,12 @@ module mkc_fp_tx_data
   logic                       line_ded_q;    // ded seen on earlier rows of the line
 
   // PICK
-  // A line is picked only when every one of its flits already has a credit.
-  assign eligible   = wt_fp_data_vec & ~busy_q;
-  assign credit_ok  = (credit_count >= CREDIT_W'(BEATS_PER_LINE));
-  assign issue_free = ~issue_valid_s1 | issue_last_s1;
-  assign pick       = arb_valid & credit_ok & issue_free;
+  // Every row read takes one credit the cycle before it. At 256 bits the second row of a
+  // picked line waits for its own credit, and no other line is picked until it has gone.
+  assign eligible    = wt_fp_data_vec & ~busy_q;
+  assign credit_ok   = (credit_count != '0);
+  assign second_take = second_due_q & credit_ok;
+  assign pick        = arb_valid & credit_ok & ~second_due_q;
 
   mkc_rr_arbiter #(
     .N(NUM_WR_TRACKERS)
@@ -83,13 +85,13 @@ module mkc_fp_tx_data
   );
 
   mkc_fp_tx_credit #(
-    .TAKE_W(TAKE_W)
+    .TAKE_W(1)
   ) u_credit (
     .clk        (clk),
     .rst_n      (rst_n),
     .link_up_q  (link_up_q),
     .fab_credit (fab_txdat_credit),
-    .take       (pick ? TAKE_W'(BEATS_PER_LINE) : '0),
+    .take       (pick | second_take),
     .count_q    (credit_count)
   );
 
@@ -108,17 +110,19 @@ module mkc_fp_tx_data
   end
 
   // BUFFER READ ISSUE
-  // At 256 bits the two rows of a line are read in consecutive cycles.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_valid_s1 <= 1'b0;
       issue_beat_s1  <= 1'b0;
-    end else if (pick) begin
-      issue_valid_s1 <= 1'b1;
-      issue_beat_s1  <= 1'b0;
-    end else if (issue_valid_s1) begin
-      issue_valid_s1 <= ~issue_last_s1;
-      issue_beat_s1  <= ~issue_last_s1;
+      second_due_q   <= 1'b0;
+    end else begin
+      if (pick || second_take || issue_valid_s1) begin
+        issue_valid_s1 <= pick | second_take;
+        issue_beat_s1  <= second_take;
+      end
+      if (pick || second_take) begin
+        second_due_q <= pick & TWO_ROWS;
+      end
     end
   end
 

@@ -1636,7 +1636,7 @@ module tb_fabric_port
     measure_throughput();
 
     // starved credits: one credit per channel, returned late
-    tx_init_credits = '{1, 1, 1, BEATS};
+    tx_init_credits = '{1, 1, 1, 1};
     tx_return_min   = 5;
     tx_return_max   = 30;
     drop_percent    = 20;
