@@ -53,7 +53,7 @@
 #define MKC_IOCU_INT_LOG_OVERFLOW            0x00008000u
 #define MKC_IOCU_INT_ALL                     0x00009FFFu
 #define MKC_IOCU_INT_MASK_RESET              0x00001C00u
-#define MKC_IOCU_INT_MASK_WRITABLE           0x0000FFFFu
+#define MKC_IOCU_INT_MASK_WRITABLE           0x00009FFFu
 
 /* ERROR LOG */
 #define MKC_IOCU_LOG_STATUS                  0x020u

@@ -422,7 +422,7 @@ task automatic test_regs_basic();
   if (slverr) mkc_tb_error("write to INT_MASK got PSLVERR");
   expect_read(int'(REG_INT_MASK), 32'h0000_1CA5, 0, "INT_MASK after a byte write");
   apb_write(int'(REG_INT_MASK), 32'h0000_FFFF, 4'h3, slverr, access_cycle);
-  expect_read(int'(REG_INT_MASK), 32'h0000_FFFF, 0, "INT_MASK all set");
+  expect_read(int'(REG_INT_MASK), 32'h0000_9FFF, 0, "INT_MASK all set");
   apb_write(int'(REG_INT_MASK), 32'h0000_1C00, 4'hF, slverr, access_cycle);
   expect_read(int'(REG_INT_MASK), 32'h0000_1C00, 0, "INT_MASK back to reset");
 

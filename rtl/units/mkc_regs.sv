@@ -230,7 +230,7 @@ module mkc_regs
     if (!rst_n) begin
       int_mask_q <= INT_MASK_RESET;
     end else if (write_en && (apb_paddr == REG_INT_MASK)) begin
-      int_mask_q <= (int_mask_q & ~write_mask) | write_value;
+      int_mask_q <= ((int_mask_q & ~write_mask) | write_value) & INT_STATUS_BITS;
     end
   end
 

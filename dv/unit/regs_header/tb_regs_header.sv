@@ -297,7 +297,7 @@ module tb_regs_header
     if (constant("NUM_ERR_TYPES") != NUM_ERR_TYPES) fail("NUM_ERR_TYPES");
     if (constant("INT_LOG_OVERFLOW") != (1 << INT_OVERFLOW_BIT)) fail("INT_LOG_OVERFLOW");
     if (constant("INT_ALL") != 'h9FFF) fail("INT_ALL");
-    if (constant("INT_MASK_WRITABLE") != 'hFFFF) fail("INT_MASK_WRITABLE");
+    if (constant("INT_MASK_WRITABLE") != 'h9FFF) fail("INT_MASK_WRITABLE");
     if (constant("STATE_NORMAL") != int'(STREAM_NORMAL)) fail("STATE_NORMAL");
     if (constant("STATE_CONTAINED") != int'(STREAM_CONTAINED)) fail("STATE_CONTAINED");
     if (constant("STATE_DRAINING") != int'(STREAM_DRAINING)) fail("STATE_DRAINING");
