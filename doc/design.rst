@@ -391,9 +391,11 @@ entering it. An entry whose request bit has dropped (its line was aborted
 before it was sent) is popped unsent. If that tag becomes ready again while
 the stale entry still waits, it keeps the older place.
 
-The data channel picks a granted tag round robin once it holds credits for
-all of its flits, counting flits already committed to, reads the buffer rows
-and sends one flit per cycle. Flit poison is the stored poison ORed with the
+The data channel picks a granted tag round robin when it holds a data credit,
+reads the buffer rows and sends one flit per cycle. Each row read takes its
+own credit in the cycle before it, so at 256 bits the second flit of a line
+waits for its credit (``second_due_q``), and no other line is picked
+meanwhile. Flit poison is the stored poison ORed with the
 double-bit flags. ``fp_wt_data_sent`` marks the last flit, with ``ded`` set
 when any enabled chunk had a double-bit error. It is raised no later than the
 cycle that flit is at the port.
@@ -474,7 +476,9 @@ read buffer error comes three cycles after its beat, when the tag of a last
 beat may already be reused, so its address is taken from ``rt_cu_row_check``
 at the s1 stage and delayed to match. A round-robin arbiter moves one record
 (``mkc_err_record_t``) per cycle into the 16-entry log FIFO. A record that
-finds its holding register full is counted as lost. Counters, status bits and the
+finds its holding register full is counted as lost, and a waiting record is
+dropped and counted as lost while the log is full, so the counters always
+balance against the log. Counters, status bits and the
 per-stream error counts are updated from the events themselves, so the
 interrupt never waits for the log. ``irq`` is a flop of the unmasked status.
 
