@@ -167,7 +167,7 @@ module mkc_cu_hold_formal
     end
   end
 
-  logic [NW-1:0] stream_match [NS];
+  logic [NW-1:0] stream_match[NS];
 
   always_comb begin
     for (int unsigned s = 0; s < NS; s++) begin
@@ -217,8 +217,7 @@ module mkc_cu_hold_formal
   always_comb begin
     if (rst_n) begin
       cover (broadcast_meets_waiting);
-      cover (failing != '0 && cu_all_abort.valid
-             && ((failing & broadcast_onehot) != '0));
+      cover (failing != '0 && cu_all_abort.valid && ((failing & broadcast_onehot) != '0));
     end
   end
 

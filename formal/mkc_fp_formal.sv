@@ -40,11 +40,11 @@ module mkc_fp_formal
   input  mkc_tag_t                   watch_tag
 );
 
-  localparam int unsigned NW        = NUM_WR_TRACKERS;
-  localparam int unsigned NR        = NUM_RD_TRACKERS;
-  localparam int unsigned NT        = NW + NR;
-  localparam int unsigned ROWS      = LINE_BITS / DATA_WIDTH;
-  localparam int unsigned HOME_W    = CREDIT_W + 2;
+  localparam int unsigned NW = NUM_WR_TRACKERS;
+  localparam int unsigned NR = NUM_RD_TRACKERS;
+  localparam int unsigned NT = NW + NR;
+  localparam int unsigned ROWS = LINE_BITS / DATA_WIDTH;
+  localparam int unsigned HOME_W = CREDIT_W + 2;
   localparam int unsigned BALANCE_W = $clog2(NT + 1) + 2;
 
   // RESET
@@ -484,10 +484,7 @@ module mkc_fp_formal
     logic [HOME_W-1:0] data_in_flight;
 
     always_comb begin
-      data_in_flight = HOME_W'(fab_txdat_valid);
-      if (u_dut.u_tx_data.issue_valid_s1) begin
-        data_in_flight = data_in_flight + HOME_W'(ROWS) - HOME_W'(u_dut.u_tx_data.issue_beat_s1);
-      end
+      data_in_flight = HOME_W'(fab_txdat_valid) + HOME_W'(u_dut.u_tx_data.issue_valid_s1);
       for (int unsigned k = 0; k < WBUF_RD_LAT; k++) begin
         data_in_flight = data_in_flight + HOME_W'(u_dut.u_tx_data.pipe_valid_q[k]);
       end

@@ -32,12 +32,12 @@ module mkc_oe_formal
   input  mkc_abort_t                 cu_all_abort
 );
 
-  localparam int unsigned NW      = NUM_WR_TRACKERS;
-  localparam int unsigned NR      = NUM_RD_TRACKERS;
-  localparam int unsigned NS      = NUM_STREAMS;
-  localparam int unsigned NE      = NW + NR;
+  localparam int unsigned NW = NUM_WR_TRACKERS;
+  localparam int unsigned NR = NUM_RD_TRACKERS;
+  localparam int unsigned NS = NUM_STREAMS;
+  localparam int unsigned NE = NW + NR;
   localparam int unsigned COUNT_W = $clog2(NW + 1) + 1;
-  localparam bit          ROW_CHECKS = AGE_CHECKS | FENCE_CHECKS;
+  localparam bit ROW_CHECKS = AGE_CHECKS | FENCE_CHECKS;
 
   // DUT
   mkc_burst_release_t oe_fe_rburst_release;
@@ -160,7 +160,7 @@ module mkc_oe_formal
         write_line_q[i]    <= fe_all_wr_alloc.line_addr;
         write_older_q[i]   <= write_live_q;
       end else if (write_alloc) begin
-        write_older_q[i]   <= write_older_q[i] & ~write_alloc_onehot;
+        write_older_q[i] <= write_older_q[i] & ~write_alloc_onehot;
       end
     end
   end
@@ -507,8 +507,8 @@ module mkc_oe_formal
       if (rst_n) begin
         for (int unsigned i = 0; i < NW; i++) begin
           if (write_live_q[i]) begin
-            assert ((u_dut.u_age_matrix.row_q[i] & ~write_live_q) == '0);     // free write
-            assert ((u_dut.u_age_matrix.row_q[i] & ~write_older_q[i]) == '0); // younger write
+            assert ((u_dut.u_age_matrix.row_q[i] & ~write_live_q) == '0);  // free write
+            assert ((u_dut.u_age_matrix.row_q[i] & ~write_older_q[i]) == '0);  // younger write
             assert ((u_dut.u_age_matrix.row_q[i] & ~same_stream[i]) == '0);
             assert ((u_dut.u_age_matrix.row_q[i] & acked) == '0);
             assert ((expected_row[i] & ~u_dut.u_age_matrix.row_q[i]) == '0);
@@ -710,7 +710,7 @@ module mkc_oe_formal
 
         for (int unsigned e = 0; e < FENCE_DEPTH; e++) begin
           if (fence_valid[e]) begin
-            assert ((fence_bits[e] & ~write_live_q) == '0);         // free write
+            assert ((fence_bits[e] & ~write_live_q) == '0);  // free write
             assert ((fence_bits[e] & ~fence_snapshot_q[e]) == '0);  // younger write
             assert ((fence_bits[e] & write_dead_q) == '0);
             assert (!fence_unfenced[e] || (fence_bits[e] == '0));

@@ -18,10 +18,10 @@ module mkc_oe_progress_formal
   input  logic                       credit_ok
 );
 
-  localparam int unsigned NW      = NUM_WR_TRACKERS;
+  localparam int unsigned NW = NUM_WR_TRACKERS;
   localparam int unsigned INDEX_W = (NW > 1) ? $clog2(NW) : 1;
-  localparam int unsigned WAIT_W  = $clog2(2 * NW + 1);
-  localparam int unsigned BOUND   = 2 * NW - 1;  // cycles a ready write can go unpicked
+  localparam int unsigned WAIT_W = $clog2(2 * NW + 1);
+  localparam int unsigned BOUND = 2 * NW - 1;  // cycles a ready write can go unpicked
 
   // DUT
   logic [NW-1:0] pick_onehot;

@@ -32,8 +32,8 @@ module mkc_own_formal
   input  mkc_line_addr_t             watch_line
 );
 
-  localparam int unsigned NW      = NUM_WR_TRACKERS;
-  localparam int unsigned NR      = NUM_RD_TRACKERS;
+  localparam int unsigned NW = NUM_WR_TRACKERS;
+  localparam int unsigned NR = NUM_RD_TRACKERS;
   localparam int unsigned COUNT_W = $clog2(NW + NR + 1);
 
   // Age and fence checks are left to their own proofs. The line CAM checks stay, because they

@@ -27,7 +27,7 @@ module mkc_ram_1r1w #(
       end
     end
   end else begin : g_real
-    logic [WIDTH-1:0] memory_q [DEPTH];
+    logic [WIDTH-1:0] memory_q[DEPTH];
 
     always_ff @(posedge clk) begin
       if (wr_en_i) begin

@@ -104,10 +104,10 @@ module mkc_top_env
   output logic                  irq
 );
 
-  localparam int unsigned SIZE_MAX  = $clog2(STRB_W);
-  localparam int unsigned AW_PTR_W  = (AW_DEPTH > 1) ? $clog2(AW_DEPTH) : 1;
-  localparam int unsigned AW_CNT_W  = $clog2(AW_DEPTH + 1);
-  localparam int unsigned RX_CNT_W  = $clog2(RX_CREDITS + 1);
+  localparam int unsigned SIZE_MAX = $clog2(STRB_W);
+  localparam int unsigned AW_PTR_W = (AW_DEPTH > 1) ? $clog2(AW_DEPTH) : 1;
+  localparam int unsigned AW_CNT_W = $clog2(AW_DEPTH + 1);
+  localparam int unsigned RX_CNT_W = $clog2(RX_CREDITS + 1);
 
   // DUT
   mkc_iocu #(

@@ -62,8 +62,8 @@ module mkc_top_order_formal
   input  logic [2:0]            apb_pprot
 );
 
-  localparam int unsigned NW     = NUM_WR_TRACKERS;
-  localparam int unsigned NS     = NUM_STREAMS;
+  localparam int unsigned NW = NUM_WR_TRACKERS;
+  localparam int unsigned NS = NUM_STREAMS;
   localparam int unsigned DOOM_W = 3;
   localparam logic [DOOM_W-1:0] DOOM_LATE = DOOM_W'(4);  // F+4, no commit from here on
 
@@ -257,12 +257,11 @@ module mkc_top_order_formal
       end
       for (int unsigned j = 0; j < NW; j++) begin
         if (alloc_onehot[j]) begin
-          doom_q[j] <= (32'(wr_alloc.stream) < NS)
-                     ? tick(stream_clock_q[wr_alloc.stream], stream_failing[wr_alloc.stream])
-                     : '0;
+          doom_q[j] <= (32'(wr_alloc.stream) < NS) ?
+              tick(stream_clock_q[wr_alloc.stream], stream_failing[wr_alloc.stream]) : '0;
         end else begin
-          doom_q[j] <= tick(doom_q[j], |(failing & (older_q[j] | NW'(1) << j) & same_stream[j]
-                                          & live_q));
+          doom_q[j] <=
+              tick(doom_q[j], |(failing & (older_q[j] | NW'(1) << j) & same_stream[j] & live_q));
         end
       end
     end
@@ -297,7 +296,7 @@ module mkc_top_order_formal
   // only). From then on it is acknowledged within 2*NW+1 cycles, counted over a run in
   // which its stream is not held and the response credit counter stays at 2 or more.
   localparam int unsigned WAIT_W = $clog2(2 * NW + 3);
-  localparam int unsigned BOUND  = 2 * NW + 1;
+  localparam int unsigned BOUND = 2 * NW + 1;
 
   logic [NW-1:0]     ok_seen_q;     // OK completion taken, one and two cycles back
   logic [NW-1:0]     ok_ready_q;

@@ -64,11 +64,11 @@ module mkc_top_resp_formal
   input  logic [2:0]            apb_pprot
 );
 
-  localparam int unsigned R_DEPTH  = 4;  // read bursts of the watched ID in flight
-  localparam int unsigned R_PTR_W  = $clog2(R_DEPTH);
-  localparam int unsigned R_CNT_W  = $clog2(R_DEPTH + 1);
+  localparam int unsigned R_DEPTH = 4;  // read bursts of the watched ID in flight
+  localparam int unsigned R_PTR_W = $clog2(R_DEPTH);
+  localparam int unsigned R_CNT_W = $clog2(R_DEPTH + 1);
   localparam int unsigned AW_PTR_W = (AW_DEPTH > 1) ? $clog2(AW_DEPTH) : 1;
-  localparam int unsigned B_CNT_W  = 4;
+  localparam int unsigned B_CNT_W = 4;
 
   // ENVIRONMENT AND DUT
   logic                  axi_awready;

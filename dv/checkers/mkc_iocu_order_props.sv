@@ -49,13 +49,13 @@ module mkc_iocu_order_props
   input logic                       pick_credit_ok
 );
 
-  localparam int unsigned NW      = NUM_WR_TRACKERS;
-  localparam int unsigned NS      = NUM_STREAMS;
-  localparam int unsigned DOOM_W  = 3;
+  localparam int unsigned NW = NUM_WR_TRACKERS;
+  localparam int unsigned NS = NUM_STREAMS;
+  localparam int unsigned DOOM_W = 3;
   localparam logic [DOOM_W-1:0] DOOM_LATE = DOOM_W'(4);
-  localparam int unsigned WAIT_W  = $clog2(2 * NW + 3) + 1;
+  localparam int unsigned WAIT_W = $clog2(2 * NW + 3) + 1;
   localparam int unsigned PICK_BOUND = 2 * NW - 1;
-  localparam int unsigned ACK_BOUND  = 2 * NW + 1;
+  localparam int unsigned ACK_BOUND = 2 * NW + 1;
 
   logic active;
 
@@ -195,13 +195,11 @@ module mkc_iocu_order_props
       end
       for (int unsigned j = 0; j < NW; j++) begin
         if (alloc_onehot[j]) begin
-          doom_q[j] <= (32'(fe_all_wr_alloc.stream) < NS)
-                     ? tick(stream_clock_q[fe_all_wr_alloc.stream],
-                            stream_failing[fe_all_wr_alloc.stream])
-                     : '0;
+          doom_q[j] <= (32'(fe_all_wr_alloc.stream) < NS) ? tick(
+              stream_clock_q[fe_all_wr_alloc.stream], stream_failing[fe_all_wr_alloc.stream]) : '0;
         end else begin
-          doom_q[j] <= tick(doom_q[j], |(failing & (older_q[j] | (NW'(1) << j)) & same_stream[j]
-                                          & live_q));
+          doom_q[j] <=
+              tick(doom_q[j], |(failing & (older_q[j] | (NW'(1) << j)) & same_stream[j] & live_q));
         end
       end
     end
@@ -228,12 +226,17 @@ module mkc_iocu_order_props
   else $error("acknowledge for tag %0d, which holds no write", fab_txrsp.tag);
 
   assert property (@(posedge clk) disable iff (!active) fab_txrsp_valid |-> !commit_blocked)
-  else $error("strict commit of tag %0d while an older write of its stream is unacknowledged",
-              fab_txrsp.tag);
+  else
+    $error(
+        "strict commit of tag %0d while an older write of its stream is unacknowledged",
+        fab_txrsp.tag
+    );
 
   assert property (@(posedge clk) disable iff (!active) fab_txrsp_valid |-> !commit_late)
-  else $error("commit of tag %0d four or more cycles after a failure it is younger than",
-              fab_txrsp.tag);
+  else
+    $error(
+        "commit of tag %0d four or more cycles after a failure it is younger than", fab_txrsp.tag
+    );
 
   // ACKNOWLEDGE BOUND
   // Ready from two cycles after the OK completion, with every older write of the stream
@@ -393,8 +396,13 @@ module mkc_iocu_order_props
   else $error("R beat for ID %0x with no open burst of that ID", axi_rid);
 
   assert property (@(posedge clk) disable iff (!active) axi_rvalid |-> axi_rlast == r_last_expected)
-  else $error("RLAST %0b on beat %0d of the oldest open burst of ID %0x", axi_rlast,
-              r_beat_q[axi_rid], axi_rid);
+  else
+    $error(
+        "RLAST %0b on beat %0d of the oldest open burst of ID %0x",
+        axi_rlast,
+        r_beat_q[axi_rid],
+        axi_rid
+    );
 
 endmodule
 

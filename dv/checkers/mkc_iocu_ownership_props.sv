@@ -55,11 +55,11 @@ module mkc_iocu_ownership_props
   input mkc_idx_event_t             rt_read_done   // last R beat of a read line read out
 );
 
-  localparam int unsigned NW        = NUM_WR_TRACKERS;
-  localparam int unsigned NR        = NUM_RD_TRACKERS;
-  localparam int unsigned NT        = NW + NR;
-  localparam int unsigned ROWS      = LINE_BITS / DATA_WIDTH;
-  localparam int unsigned COUNT_W   = 32;
+  localparam int unsigned NW = NUM_WR_TRACKERS;
+  localparam int unsigned NR = NUM_RD_TRACKERS;
+  localparam int unsigned NT = NW + NR;
+  localparam int unsigned ROWS = LINE_BITS / DATA_WIDTH;
+  localparam int unsigned COUNT_W = 32;
 
   // Cycle 1 after reset begins at the first rising edge that sees rst_n high.
   logic           active;
@@ -220,7 +220,8 @@ module mkc_iocu_ownership_props
     rt_oe_release.valid |->
       (!rd_sent_q[rt_oe_release.tag] || rd_last_2_q[rt_oe_release.tag]) &&
       !(fp_all_rd_req_sent.valid && fp_all_rd_req_sent.tag == rt_oe_release.tag))
-  else $error("read tag %0d released before the second cycle after its last flit", rt_oe_release.tag);
+  else
+    $error("read tag %0d released before the second cycle after its last flit", rt_oe_release.tag);
 
   // TAGS
   // A write tag is held from its allocation to one acknowledge or drop retire. A read tag is
@@ -288,8 +289,9 @@ module mkc_iocu_ownership_props
       wr_held_q[oe_all_ack_q.tag] && wr_done_q[oe_all_ack_q.tag] && !wr_acked_q[oe_all_ack_q.tag])
   else $error("write tag %0d acknowledged while not done or twice", oe_all_ack_q.tag);
 
-  assert property (@(posedge clk) disable iff (!active)
-    oe_all_ack_q.valid |-> $past(fp_oe_ack_credit_ok))
+  assert property (@(posedge clk) disable iff (!active) oe_all_ack_q.valid |-> $past(
+      fp_oe_ack_credit_ok
+  ))
   else $error("write tag %0d acknowledged without a response credit", oe_all_ack_q.tag);
 
   assert property (@(posedge clk) disable iff (!active)
@@ -367,10 +369,8 @@ module mkc_iocu_ownership_props
     rsp_held_credits = COUNT_W'(u_fabric_port.ack_credit_count)
                      + COUNT_W'(u_fabric_port.u_ack_credit.credit_q) + COUNT_W'(fab_txrsp_valid);
     dat_held_credits = COUNT_W'(u_fabric_port.u_tx_data.credit_count)
-                     + COUNT_W'(u_fabric_port.u_tx_data.u_credit.credit_q) + COUNT_W'(fab_txdat_valid);
-    if (u_fabric_port.u_tx_data.issue_valid_s1) begin
-      dat_held_credits += COUNT_W'(ROWS) - COUNT_W'(u_fabric_port.u_tx_data.issue_beat_s1);
-    end
+                     + COUNT_W'(u_fabric_port.u_tx_data.u_credit.credit_q) + COUNT_W'(fab_txdat_valid)
+                     + COUNT_W'(u_fabric_port.u_tx_data.issue_valid_s1);
     for (int k = 0; k < int'(WBUF_RD_LAT); k++) begin
       dat_held_credits += COUNT_W'(u_fabric_port.u_tx_data.pipe_valid_q[k]);
     end
@@ -383,19 +383,33 @@ module mkc_iocu_ownership_props
   else $error("read lane: %0d credits at the home, %0d in the bridge", home_tx_rd, rd_held_credits);
 
   assert property (@(posedge clk) disable iff (!active) home_tx_wr == wr_held_credits)
-  else $error("write lane: %0d credits at the home, %0d in the bridge", home_tx_wr, wr_held_credits);
+  else
+    $error("write lane: %0d credits at the home, %0d in the bridge", home_tx_wr, wr_held_credits);
 
   assert property (@(posedge clk) disable iff (!active) home_tx_rsp == rsp_held_credits)
-  else $error("response channel: %0d credits at the home, %0d in the bridge", home_tx_rsp, rsp_held_credits);
+  else
+    $error(
+        "response channel: %0d credits at the home, %0d in the bridge",
+        home_tx_rsp,
+        rsp_held_credits
+    );
 
   assert property (@(posedge clk) disable iff (!active) home_tx_dat == dat_held_credits)
-  else $error("data channel: %0d credits at the home, %0d in the bridge", home_tx_dat, dat_held_credits);
+  else
+    $error(
+        "data channel: %0d credits at the home, %0d in the bridge", home_tx_dat, dat_held_credits
+    );
 
   for (genvar channel = 0; channel < 3; channel++) begin : g_rx
     assert property (@(posedge clk) disable iff (!active)
       home_rx[channel] + rx_owed[channel] == COUNT_W'(RX_CREDITS))
-    else $error("RX channel %0d: %0d credits at the home, %0d owed", channel, home_rx[channel],
-                rx_owed[channel]);
+    else
+      $error(
+          "RX channel %0d: %0d credits at the home, %0d owed",
+          channel,
+          home_rx[channel],
+          rx_owed[channel]
+      );
   end
 
   // RESEND BOUND
@@ -413,8 +427,8 @@ module mkc_iocu_ownership_props
   logic        wr_resend_ok;
   logic        rd_resend_ok;
 
-  function automatic logic [63:0] resend_deadline(logic [63:0] retry_cycle, logic [63:0] grant_cycle,
-                                                  int unsigned tag);
+  function automatic logic [63:0] resend_deadline(logic [63:0] retry_cycle,
+                                                  logic [63:0] grant_cycle, int unsigned tag);
     logic [63:0] start;
     start = (retry_cycle + 2 > grant_cycle + 1) ? retry_cycle + 2 : grant_cycle + 1;
     return start + ((tag < NW) ? 64'(NW) : 64'(NR));

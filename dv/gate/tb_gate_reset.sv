@@ -11,19 +11,19 @@ module tb_gate_reset #(
   // WIDTHS
   // Icarus cannot read mkc_pkg, so the struct widths are written out. A port width that no
   // longer matches the netlist is reported by the calling script as a failure.
-  localparam int STRB_W      = DATA_WIDTH / 8;
-  localparam int POISON_W    = DATA_WIDTH / 64;
-  localparam int ID_W        = 10;
-  localparam int ADDR_W      = 48;
-  localparam int LEN_W       = 8;
-  localparam int AXUSER_W    = 7;
-  localparam int APB_ADDR_W  = 12;
-  localparam int FAB_REQ_W   = 58;
-  localparam int FAB_ACK_W   = 12;
-  localparam int FAB_WDAT_W  = 13;
+  localparam int STRB_W = DATA_WIDTH / 8;
+  localparam int POISON_W = DATA_WIDTH / 64;
+  localparam int ID_W = 10;
+  localparam int ADDR_W = 48;
+  localparam int LEN_W = 8;
+  localparam int AXUSER_W = 7;
+  localparam int APB_ADDR_W = 12;
+  localparam int FAB_REQ_W = 58;
+  localparam int FAB_ACK_W = 12;
+  localparam int FAB_WDAT_W = 13;
   localparam int FAB_RXREQ_W = 12;
   localparam int FAB_RXRSP_W = 14;
-  localparam int FAB_RDAT_W  = 11;
+  localparam int FAB_RDAT_W = 11;
 
   // CLOCK AND RESET
   reg clk   = 1'b0;
@@ -315,8 +315,8 @@ module tb_gate_reset #(
     if (unknown_before_reset == 0) begin
       $display("FAIL gate_x_reset (no control output was X before reset)");
     end else if (bad_samples == 0) begin
-      $display("PASS gate_x_reset (%0d control outputs known for %0d cycles after reset)", CONTROLS,
-               CHECK_CYCLES + 1);
+      $display("PASS gate_x_reset (%0d control outputs known for %0d cycles after reset)",
+               CONTROLS, CHECK_CYCLES + 1);
     end else begin
       $display("FAIL gate_x_reset (%0d unknown samples, first in cycle %0d)", bad_samples,
                first_bad_cycle);

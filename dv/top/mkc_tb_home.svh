@@ -386,11 +386,10 @@ class mkc_tb_home;
     end
     owed = RX_CREDITS + rx_owed[channel] - rx_returned[channel];
     if (owed > 0 && !credit) begin
-      mkc_tb_error($sformatf(
-                   "bridge owes %0d %s credits to the home and its credit wire is low",
-                   owed,
-                   names[channel]
-                   ));
+      mkc_tb_error(
+          $sformatf(
+          "bridge owes %0d %s credits to the home and its credit wire is low", owed, names[channel]
+          ));
     end
     if (credit) begin
       rx_returned[channel]++;
@@ -693,8 +692,9 @@ class mkc_tb_home;
     int first_row = (cfg.rows_per_line > 1) ? mkc_tb_range(0, 1) : 0;
     if (plan != null && plan.first_row >= 0 && cfg.rows_per_line > 1) first_row = plan.first_row;
     for (int count = 0; count < cfg.rows_per_line; count++) begin
-      mkc_tb_home_msg message = new_message(HOME_READ_DATA, due + count * row_gap(txn), txn.slice,
-                                            txn.tag);
+      mkc_tb_home_msg message = new_message(
+          HOME_READ_DATA, due + count * row_gap(txn), txn.slice, txn.tag
+      );
       message.row    = (first_row + count) % cfg.rows_per_line;
       message.status = FAB_OK;
       message.poison = '0;

@@ -231,9 +231,9 @@ class mkc_tb_traffic;
   // (STROBE_ANY), and poison_percent of the beats carry random WUSER bits.
   // STROBE_ANY is legal for the bridge, which takes WSTRB as given and never compares it with
   // the beat address.
-  function mkc_tb_burst make_shaped(bit is_write, int stream, int id, longint addr, int len, int size,
-                                    int kind, bit relaxed, bit nosnoop, int strobes = STROBE_FULL,
-                                    int poison_percent = 0);
+  function mkc_tb_burst make_shaped(bit is_write, int stream, int id, longint addr, int len,
+                                    int size, int kind, bit relaxed, bit nosnoop,
+                                    int strobes = STROBE_FULL, int poison_percent = 0);
     mkc_tb_burst burst = new(next_burst_uid++);
     burst.is_write = is_write;
     burst.stream   = stream;
@@ -258,7 +258,8 @@ class mkc_tb_traffic;
         burst.wstrb[beat] &= sparse;
       end else if (strobes == STROBE_ANY) begin
         burst.wstrb[beat] = '0;
-        for (int lane = 0; lane < cfg.row_bytes; lane++) burst.wstrb[beat][lane] = $urandom_range(1);
+        for (int lane = 0; lane < cfg.row_bytes; lane++)
+        burst.wstrb[beat][lane] = $urandom_range(1);
       end
       burst.wuser[beat] = mkc_tb_percent(poison_percent) ?
           beat_poison_t'($urandom_range(1, (1 << (cfg.row_bytes / 8)) - 1)) : '0;

@@ -170,8 +170,9 @@ task automatic rbuf_case(int round, int kind, int row, bit narrow, int flit);
   end
   rbuf_injections++;
   if (op.rerror != (double_error || flit != FLIT_CLEAN)) begin
-    mkc_tb_error($sformatf("%s: the read %s", name, op.rerror ? "answered SLVERR" :
-                                                  "answered OKAY on every beat"));
+    mkc_tb_error(
+        $sformatf(
+        "%s: the read %s", name, op.rerror ? "answered SLVERR" : "answered OKAY on every beat"));
   end
 
   // events, one per beat that read the row
@@ -180,18 +181,18 @@ task automatic rbuf_case(int round, int kind, int row, bit narrow, int flit);
   end
   read_counter(ERR_RBUF_DED, value);
   if (value != ded_before + (double_error ? beats_in_row : 0)) begin
-    mkc_tb_error($sformatf("%s: COUNTER[%0d] went from %0d to %0d", name, ERR_RBUF_DED,
-                           ded_before, value));
+    mkc_tb_error($sformatf(
+                 "%s: COUNTER[%0d] went from %0d to %0d", name, ERR_RBUF_DED, ded_before, value));
   end
   read_counter(EVT_RBUF_SEC, value);
   if (value != sec_before + (double_error ? 0 : beats_in_row)) begin
-    mkc_tb_error($sformatf("%s: COUNTER[%0d] went from %0d to %0d", name, EVT_RBUF_SEC,
-                           sec_before, value));
+    mkc_tb_error($sformatf(
+                 "%s: COUNTER[%0d] went from %0d to %0d", name, EVT_RBUF_SEC, sec_before, value));
   end
   read_register(stream_block(stream) + int'(SREG_ERR_COUNT), value);
   if (value != errors_before + (double_error ? beats_in_row : 0) + (flit != FLIT_CLEAN)) begin
-    mkc_tb_error($sformatf("%s: S_ERR_COUNT[%0d] went from %0d to %0d", name, stream,
-                           errors_before, value));
+    mkc_tb_error($sformatf(
+                 "%s: S_ERR_COUNT[%0d] went from %0d to %0d", name, stream, errors_before, value));
   end
 
   // A read buffer error is no failure of the stream.
@@ -211,11 +212,15 @@ endtask
 // The reset mask, its inverse over the status bits, and a mask open for the status, then a
 // clear of the status drops irq.
 task automatic rbuf_interrupt(string name, logic [15:0] status);
-  logic [15:0] masks[4] = '{INT_MASK_RESET, INT_MASK_RESET ^ status, INT_MASK_RESET,
-                            INT_MASK_RESET & ~status};
+  logic [15:0] masks[4] = '{
+      INT_MASK_RESET,
+      INT_MASK_RESET ^ status,
+      INT_MASK_RESET,
+      INT_MASK_RESET & ~status
+  };
   if (irq != |(status & ~INT_MASK_RESET)) begin
-    mkc_tb_error($sformatf("%s: irq %0d with INT_STATUS 0x%04h and the reset mask", name, irq,
-                           status));
+    mkc_tb_error($sformatf(
+                 "%s: irq %0d with INT_STATUS 0x%04h and the reset mask", name, irq, status));
   end
   foreach (masks[index]) begin
     irq_write(int'(REG_INT_MASK), {16'h0, masks[index]}, |(status & ~masks[index]), $sformatf(
@@ -229,10 +234,10 @@ endtask
 // AXI BURSTS
 // Every burst type at every legal size, for writes and reads, under B and R backpressure. The
 // model checks the line ops, masks, poison, opcodes and R data of each one.
-int     r_interleaves;
-int     r_stalls;
-int     b_stalls;
-bit     axi_monitor_stop;
+int r_interleaves;
+int r_stalls;
+int b_stalls;
+bit axi_monitor_stop;
 
 // R beats of another ID inside an open burst, and the AXI rule that a stalled response holds.
 task automatic axi_response_monitor();
@@ -285,9 +290,11 @@ function automatic longint axi_start(longint line, int kind, int size, int len, 
   if (kind == AXI_WRAP) begin
     longint offset = aligned ? 0 : bytes_per_beat * mkc_tb_range(1, len);
     return base + (container > LINE_BYTES ? 0 : container * mkc_tb_range(
-                   0, int'(LINE_BYTES / container) - 1)) + offset;
+        0, int'(LINE_BYTES / container) - 1
+    )) + offset;
   end
-  if (aligned) return base + bytes_per_beat * mkc_tb_range(0, int'(LINE_BYTES / bytes_per_beat) - 1);
+  if (aligned)
+    return base + bytes_per_beat * mkc_tb_range(0, int'(LINE_BYTES / bytes_per_beat) - 1);
   return base + mkc_tb_range(0, LINE_BYTES - 1);
 endfunction
 
@@ -308,9 +315,22 @@ function automatic void axi_pair(longint addr, int len, int size, int kind, int 
   write_burst.w_early = mkc_tb_percent(cfg.w_early_percent);
   write_burst.w_lag   = mkc_tb_range(0, cfg.w_lag_max);
   traffic.aw_queue.push_back(write_burst);
-  read_burst = traffic.make_shaped(0, mkc_tb_percent(70) ? stream : axi_random_stream(),
-                                   axi_random_id(), addr, len, size, kind, mkc_tb_percent(30),
-                                   mkc_tb_percent(30));
+  read_burst = traffic.make_shaped(
+      0,
+      mkc_tb_percent(
+          70
+      ) ? stream : axi_random_stream(),
+      axi_random_id(),
+      addr,
+      len,
+      size,
+      kind,
+      mkc_tb_percent(
+          30
+      ),
+      mkc_tb_percent(
+          30)
+  );
   traffic.ar_queue.push_back(read_burst);
 endfunction
 
@@ -332,12 +352,15 @@ function automatic void check_split_examples();
     string       seen  = "";
     foreach (burst.ops[position]) begin
       mkc_tb_line_op op = burst.ops[position];
-      seen = {seen, (position > 0) ? " " : "", $sformatf(
-              "0x%0h:%0d", op.line_addr << OFFSET_W, op.last_beat - op.first_beat + 1)};
+      seen = {
+        seen,
+        (position > 0) ? " " : "",
+        $sformatf("0x%0h:%0d", op.line_addr << OFFSET_W, op.last_beat - op.first_beat + 1)
+      };
     end
     if (seen != expected[index]) begin
-      mkc_tb_error($sformatf("line ops of %s are %s, expected %s", burst.describe(), seen,
-                             expected[index]));
+      mkc_tb_error($sformatf(
+                   "line ops of %s are %s, expected %s", burst.describe(), seen, expected[index]));
     end
   end
 endfunction
@@ -400,8 +423,12 @@ task automatic test_axi_bursts();
 endtask
 
 function automatic void axi_report();
-  mkc_tb_note($sformatf("R beats interleaved across IDs %0d times, R stalls %0d, B stalls %0d",
-                        r_interleaves, r_stalls, b_stalls));
+  mkc_tb_note($sformatf(
+              "R beats interleaved across IDs %0d times, R stalls %0d, B stalls %0d",
+              r_interleaves,
+              r_stalls,
+              b_stalls
+              ));
   if (r_stalls == 0 || b_stalls == 0) mkc_tb_error("no B or R backpressure was applied");
 endfunction
 
@@ -429,21 +456,25 @@ task automatic test_axi_limits();
   // top and bottom of the address space
   burst = traffic.make_shaped(1, 0, 10'h3FF, (top_line << OFFSET_W) + 8, 6, 3, AXI_INCR, 0, 0);
   traffic.aw_queue.push_back(burst);
-  traffic.ar_queue.push_back(traffic.make_shaped(0, 0, 10'h3FF, (top_line << OFFSET_W) + 8, 6, 3,
-                                                 AXI_INCR, 0, 0));
+  traffic.ar_queue.push_back(traffic.make_shaped(
+                             0, 0, 10'h3FF, (top_line << OFFSET_W) + 8, 6, 3, AXI_INCR, 0, 0));
   traffic.aw_queue.push_back(traffic.make_shaped(1, 0, 10'h000, 48'h0, 3, 4, AXI_WRAP, 0, 1));
   traffic.ar_queue.push_back(traffic.make_shaped(0, 0, 10'h000, 48'h10, 3, 4, AXI_WRAP, 1, 0));
   wait_quiet();
 
   // stream numbers past the configuration, each answered without the fabric
-  for (int stream = NUM_STREAMS; stream < MAX_STREAMS; stream += (MAX_STREAMS - NUM_STREAMS + 3) / 4) begin
+  for (
+      int stream = NUM_STREAMS; stream < MAX_STREAMS; stream += (MAX_STREAMS - NUM_STREAMS + 3) / 4
+  ) begin
     longint line = axi_lines(2);
-    traffic.aw_queue.push_back(traffic.make_shaped(1, stream, 10'h3FF, (line << OFFSET_W) + 4, 5,
-                                                   largest, AXI_INCR, 0, 0, STROBE_FULL, 30));
-    traffic.ar_queue.push_back(traffic.make_shaped(0, stream, 10'h3FF, (line << OFFSET_W) + 4, 5,
-                                                   largest, AXI_INCR, 0, 0));
-    traffic.ar_queue.push_back(traffic.make_shaped(0, 0, 10'h3FF, line << OFFSET_W, 0, largest,
-                                                   AXI_INCR, 0, 0));
+    traffic.aw_queue.push_back(
+        traffic.make_shaped(
+        1, stream, 10'h3FF, (line << OFFSET_W) + 4, 5, largest, AXI_INCR, 0, 0, STROBE_FULL, 30));
+    traffic.ar_queue.push_back(
+        traffic.make_shaped(0, stream, 10'h3FF, (line << OFFSET_W) + 4, 5, largest, AXI_INCR, 0, 0
+        ));
+    traffic.ar_queue.push_back(traffic.make_shaped(
+                               0, 0, 10'h3FF, line << OFFSET_W, 0, largest, AXI_INCR, 0, 0));
   end
   wait_quiet();
   drain_log();
@@ -514,8 +545,8 @@ task automatic reg_sweep(string phase, bit every_word);
   for (int address = 0; address < 4096; address += 4) begin
     int access = reg_access(address);
     if (!every_word && access == ACCESS_NONE) continue;
-    expect_read(address, (access == ACCESS_NONE || access == ACCESS_WO) ? 32'h0 :
-                reg_reset_value(address), access == ACCESS_NONE, $sformatf("%s", phase));
+    expect_read(address, (access == ACCESS_NONE || access == ACCESS_WO) ? 32'h0 : reg_reset_value(
+                address), access == ACCESS_NONE, $sformatf("%s", phase));
   end
 endtask
 
@@ -525,8 +556,9 @@ task automatic reg_write_expect(int address, logic [31:0] data, logic [3:0] stro
   longint access_cycle;
   apb_write(address, data, strobe, slverr, access_cycle);
   if (slverr != expect_error) begin
-    mkc_tb_error($sformatf("APB write of %s (0x%03h) PSLVERR %0d, expected %0d", name, address,
-                           slverr, expect_error));
+    mkc_tb_error(
+        $sformatf(
+        "APB write of %s (0x%03h) PSLVERR %0d, expected %0d", name, address, slverr, expect_error));
   end
 endtask
 
@@ -542,8 +574,10 @@ task automatic reg_pop(string name, output mkc_tb_log_record record);
   record.tag       = int'(head[0][31:24]);
   record.line_addr = {head[2][9:0], head[1]};
   if (head[0][7:4] != 0 || head[0][15:13] != 0 || head[0][23:17] != 0 || head[2][31:10] != 0) begin
-    mkc_tb_error($sformatf("%s: record with reserved bits set: 0x%08h 0x%08h 0x%08h", name,
-                           head[0], head[1], head[2]));
+    mkc_tb_error(
+        $sformatf(
+        "%s: record with reserved bits set: 0x%08h 0x%08h 0x%08h", name, head[0], head[1], head[2]
+        ));
   end
   ref_model.check_record(record);
   reg_write_expect(int'(REG_LOG_POP), $urandom(), 4'($urandom_range(15)), 0, "LOG_POP");
@@ -648,17 +682,28 @@ task automatic test_regs_walk();
   traffic.ar_queue.push_back(burst);
   while (burst.ops[0].req_cycle < 0 && !test_done) wait_cycles(1);
   cfg.rd_poison_permille = 0;
-  traffic.aw_queue.push_back(traffic.make_shaped(1, stream, 10'h3FE, fresh_line() << OFFSET_W,
-                                                 cfg.rows_per_line - 1, traffic.max_size(),
-                                                 AXI_INCR, 0, 0, STROBE_FULL, 100));
+  traffic.aw_queue.push_back(traffic.make_shaped(
+                             1,
+                             stream,
+                             10'h3FE,
+                             fresh_line() << OFFSET_W,
+                             cfg.rows_per_line - 1,
+                             traffic.max_size(),
+                             AXI_INCR,
+                             0,
+                             0,
+                             STROBE_FULL,
+                             100
+                             ));
   wait_quiet();
   expect_read(int'(REG_INT_STATUS), 32'h0000_1020, 0, "INT_STATUS with two events");
   expect_read(int'(REG_LOG_STATUS), {16'h0, 8'd2, 8'd1}, 0, "LOG_STATUS with two events");
   read_register(stream_block(stream) + int'(SREG_ERR_COUNT), count);
   read_register(stream_block(stream) + int'(SREG_STATUS), value);
   if (count != 1 || value[31:16] != count[15:0]) begin
-    mkc_tb_error($sformatf("S_ERR_COUNT[%0d] %0d and S_STATUS 0x%08h after one read error",
-                           stream, count, value));
+    mkc_tb_error(
+        $sformatf(
+        "S_ERR_COUNT[%0d] %0d and S_STATUS 0x%08h after one read error", stream, count, value));
   end
   if (!irq) mkc_tb_error("irq low with bit 5 unmasked");
   irq_write(int'(REG_INT_MASK), 32'h0000_0020, 1, "INT_MASK of bit 5 only");
@@ -686,8 +731,8 @@ task automatic reg_expect_state(int target, int wanted, string name);
   int count;
   read_stream_status(target, state, idle, count);
   if (state != wanted) begin
-    mkc_tb_error($sformatf("S_STATUS[%0d] state %0d after %s, expected %0d", target, state, name,
-                           wanted));
+    mkc_tb_error($sformatf(
+                 "S_STATUS[%0d] state %0d after %s, expected %0d", target, state, name, wanted));
   end
 endtask
 
@@ -717,8 +762,14 @@ task automatic test_log_full();
   read_register(int'(REG_LOG_STATUS), count);
   read_register(int'(REG_LOG_OVERFLOW), overflow);
   if (value != lines || count[15:8] > 16 || count[0] != 1 || count[15:8] + overflow != lines) begin
-    mkc_tb_error($sformatf("%0d poisoned lines: COUNTER[%0d] %0d, LOG_STATUS 0x%08h, LOG_OVERFLOW %0d",
-                           lines, EVT_DEV_POISON, value, count, overflow));
+    mkc_tb_error($sformatf(
+                 "%0d poisoned lines: COUNTER[%0d] %0d, LOG_STATUS 0x%08h, LOG_OVERFLOW %0d",
+                 lines,
+                 EVT_DEV_POISON,
+                 value,
+                 count,
+                 overflow
+                 ));
   end
   expect_read(int'(REG_INT_STATUS), 32'h0000_9000, 0, "INT_STATUS after the overflow");
   if (!irq) mkc_tb_error("irq low with the overflow bit unmasked");
@@ -748,15 +799,20 @@ task automatic test_log_full();
     if (record.kind != int'(EVT_DEV_POISON) || record.stream != stream || !record.tag_valid ||
         record.tag >= NUM_WR_TRACKERS || record.line_addr <= previous_line ||
         record.line_addr >= first_line + lines) begin
-      mkc_tb_error($sformatf("record %0d after the overflow: %s, lines 0x%0h to 0x%0h", index,
-                             record.describe(), first_line, first_line + lines - 1));
+      mkc_tb_error($sformatf(
+                   "record %0d after the overflow: %s, lines 0x%0h to 0x%0h",
+                   index,
+                   record.describe(),
+                   first_line,
+                   first_line + lines - 1
+                   ));
     end
     previous_line = record.line_addr;
   end
 
   if (popped + overflow != lines) begin
-    mkc_tb_error($sformatf("%0d records popped and %0d lost for %0d events", popped, overflow,
-                           lines));
+    mkc_tb_error($sformatf("%0d records popped and %0d lost for %0d events", popped, overflow, lines
+                 ));
   end
 
   // pops of an empty log
@@ -772,9 +828,21 @@ task automatic test_log_full();
               "COUNTER after empty pops");
 
   // pops racing the records of a second poisoned burst
-  burst = traffic.make_shaped(1, stream, 10'h156, axi_lines(lines) << OFFSET_W,
-                              lines * cfg.rows_per_line - 1, traffic.max_size(), AXI_INCR, 0, 0,
-                              STROBE_FULL, 100);
+  burst = traffic.make_shaped(
+      1,
+      stream,
+      10'h156,
+      axi_lines(
+          lines
+      ) << OFFSET_W,
+      lines * cfg.rows_per_line - 1,
+      traffic.max_size(),
+      AXI_INCR,
+      0,
+      0,
+      STROBE_FULL,
+      100
+  );
   traffic.aw_queue.push_back(burst);
   while (burst.resp_cycle < 0 && !test_done) begin
     read_register(int'(REG_LOG_STATUS), value);
@@ -831,8 +899,13 @@ task automatic test_int_clear_race();
     end
     read_register(int'(REG_INT_STATUS), value);
     if (slverr || flit_cycle < 0 || value[31:6] != 0 || value[4:0] != 0) begin
-      mkc_tb_error($sformatf("offset %0d: INT_CLEAR PSLVERR %0d, last flit cycle %0d, INT_STATUS 0x%08h",
-                             offset, slverr, flit_cycle, value));
+      mkc_tb_error($sformatf(
+                   "offset %0d: INT_CLEAR PSLVERR %0d, last flit cycle %0d, INT_STATUS 0x%08h",
+                   offset,
+                   slverr,
+                   flit_cycle,
+                   value
+                   ));
     end
     offsets.push_back(int'(access_cycle - flit_cycle));
     outcomes.push_back(value[ERR_RD_POISON]);
@@ -844,13 +917,19 @@ task automatic test_int_clear_race();
     bit allowed = (offsets[index] < 0) ? outcomes[index] == 1 :
                   (offsets[index] > 16) ? outcomes[index] == 0 : 1;
     if (!allowed) begin
-      mkc_tb_error($sformatf("INT_CLEAR %0d cycles after the poisoned flit left bit 5 at %0d",
-                             offsets[index], outcomes[index]));
+      mkc_tb_error($sformatf(
+                   "INT_CLEAR %0d cycles after the poisoned flit left bit 5 at %0d",
+                   offsets[index],
+                   outcomes[index]
+                   ));
     end
     foreach (offsets[later]) begin
       if (offsets[later] > offsets[index] && outcomes[later] && !outcomes[index]) begin
-        mkc_tb_error($sformatf("bit 5 cleared by INT_CLEAR at offset %0d but kept at offset %0d",
-                               offsets[index], offsets[later]));
+        mkc_tb_error($sformatf(
+                     "bit 5 cleared by INT_CLEAR at offset %0d but kept at offset %0d",
+                     offsets[index],
+                     offsets[later]
+                     ));
       end
     end
   end

@@ -304,13 +304,12 @@ task automatic test_fabric_credit_starve();
   wait_quiet();
   for (int counter = 0; counter < 4; counter++) begin
     if (starved[counter] == 0)
-      mkc_tb_error($sformatf("the %s credit counter never sat at zero with work waiting",
-                             names[counter]));
+      mkc_tb_error($sformatf(
+                   "the %s credit counter never sat at zero with work waiting", names[counter]));
   end
-  $display(
-      "RESULT fabric_credit_starve starved_cycles=%0d,%0d,%0d,%0d rx_credit_low=%0d,%0d,%0d",
-      starved[0], starved[1], starved[2], starved[3], home.rx_credit_low[0], home.rx_credit_low[1],
-      home.rx_credit_low[2]);
+  $display("RESULT fabric_credit_starve starved_cycles=%0d,%0d,%0d,%0d rx_credit_low=%0d,%0d,%0d",
+           starved[0], starved[1], starved[2], starved[3], home.rx_credit_low[0],
+           home.rx_credit_low[1], home.rx_credit_low[2]);
 endtask
 
 // FULL TRACKER POOLS
@@ -362,8 +361,11 @@ task automatic test_fabric_trackers_full();
     if (held_reads > 0) fabric_fill_pool(0, 0, round >= 3, lines, bursts);
     if (round == 4) fabric_fill_pool(1, 1, 0, lines, bursts);
     if (round == 4) held_writes = NUM_WR_TRACKERS;
-    while ((fabric_held_count(1) < held_writes || fabric_held_count(0) < held_reads) &&
-           waited < 4000) begin
+    while ((fabric_held_count(
+        1
+    ) < held_writes || fabric_held_count(
+        0
+    ) < held_reads) && waited < 4000) begin
       wait_cycles(1);
       waited++;
     end
@@ -371,8 +373,12 @@ task automatic test_fabric_trackers_full();
       mkc_tb_error($sformatf(
                    "round %0d: only %0d write and %0d read trackers held",
                    round,
-                   fabric_held_count(1),
-                   fabric_held_count(0)
+                   fabric_held_count(
+                       1
+                   ),
+                   fabric_held_count(
+                       0
+                   )
                    ));
     end
     wait_cycles(200);
@@ -388,8 +394,12 @@ task automatic test_fabric_trackers_full();
     mkc_tb_note($sformatf(
                 "round %0d: %0d write and %0d read trackers held, %0d lines waiting",
                 round,
-                fabric_held_count(1),
-                fabric_held_count(0),
+                fabric_held_count(
+                    1
+                ),
+                fabric_held_count(
+                    0
+                ),
                 bursts.size() - sent
                 ));
     lines.shuffle();
@@ -454,10 +464,12 @@ task automatic test_fabric_retry();
     int delays[4]  = '{2, 3, 60, 1};
     int shape      = round % 4;
     retries_before = home.retries;
-    if (round < 4) fabric_refused_write(stream, fresh_line(), 1, delays[shape], offsets[shape],
-                                        (shape == 3) ? 2 : 0, burst);
-    else fabric_refused_read(stream, fresh_line(), 2, delays[shape], offsets[shape], burst,
-                             (shape == 3) ? 3 : 0);
+    if (round < 4)
+      fabric_refused_write(stream, fresh_line(), 1, delays[shape], offsets[shape],
+                           (shape == 3) ? 2 : 0, burst);
+    else
+      fabric_refused_read(stream, fresh_line(), 2, delays[shape], offsets[shape], burst,
+                          (shape == 3) ? 3 : 0);
     wait_quiet();
     if (home.retries != retries_before + 1)
       mkc_tb_error($sformatf("round %0d: the request was not refused", round));
@@ -738,13 +750,13 @@ task automatic test_fabric_stream_states();
   stream_command(stream, 2);
   wait_cycles(4);
   fabric_expect_state(stream, STREAM_NORMAL, "re-enable with reads in flight");
-  foreach (reads[index]) review_release(reads[index].ops[0].line_addr, FAB_OK, edge_count + 3,
-                                        "held read");
+  foreach (reads[index])
+    review_release(reads[index].ops[0].line_addr, FAB_OK, edge_count + 3, "held read");
   wait_quiet();
   foreach (reads[index]) begin
     if (reads[index].ops[0].rerror)
-      mkc_tb_error($sformatf("%s in flight across the re-enable answered SLVERR",
-                             reads[index].describe()));
+      mkc_tb_error($sformatf(
+                   "%s in flight across the re-enable answered SLVERR", reads[index].describe()));
   end
   fabric_service_log();
 
@@ -837,8 +849,7 @@ task automatic fabric_command_race(int stream, bit reenable, int delta);
   wait_cycles(8);
   read_stream_status(stream, state, idle, count);
   offset = int'((reenable ? second.ops[0].cmp_cycle : first.ops[0].cmp_cycle) - access_cycle);
-  mkc_tb_note($sformatf("%s: failure %0d cycles from the access, state %0d", what, offset, state
-              ));
+  mkc_tb_note($sformatf("%s: failure %0d cycles from the access, state %0d", what, offset, state));
   if ((!reenable || offset >= 3) && state != STREAM_CONTAINED ||
       reenable && offset <= -3 && state != STREAM_NORMAL) begin
     mkc_tb_error($sformatf("%s: failure %0d cycles from the access, state %0d", what, offset, state
@@ -915,7 +926,8 @@ task automatic test_fabric_reset_busy();
     wait (reset_handled);
     foreach (lines[index]) begin
       if (memory.is_blocked(lines[index]))
-        mkc_tb_error($sformatf("round %0d: line 0x%0h still blocked in reset", round, lines[index]));
+        mkc_tb_error($sformatf("round %0d: line 0x%0h still blocked in reset", round, lines[index]
+                     ));
     end
     for (int counter = 0; counter < 4; counter++) home.credit_hold[counter] = 0;
     home.credit_hold[1] = 1;
@@ -955,7 +967,8 @@ task automatic test_fabric_reset_busy();
     home.credit_hold[1] = 0;
     wait_quiet();
     if (!write_burst.ops[0].committed || read_burst.ops[0].rerror)
-      mkc_tb_error($sformatf("round %0d: the accesses from cycle 1 did not finish normally", round));
+      mkc_tb_error($sformatf("round %0d: the accesses from cycle 1 did not finish normally", round
+                   ));
   end
   start_random(40);
   wait_quiet();
