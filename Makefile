@@ -9,7 +9,7 @@ WAIVERS := rtl/lint/verilator_waivers.vlt
 FORMAT_FLAGS := .verible-format.flags
 FORMAT_CHECK ?= 1
 
-.PHONY: all lint test elab model formal mutants synth clean
+.PHONY: all lint test elab coverage model formal mutants synth clean
 
 all: lint test elab
 
@@ -42,8 +42,24 @@ lint:
 	fi; exit $$status
 
 # TEST
+# Given with coverage, test leaves its run to coverage, whose instrumented run
+# prints the same lines and fails on the same runs.
 test:
+ifeq ($(filter coverage,$(MAKECMDGOALS)),)
 	BUILD=$(abspath $(BUILD)) dv/run_tests.sh
+else
+	@echo "test runs inside coverage"
+endif
+
+# COVERAGE
+# Every test of make test, built with Verilator line and user coverage, then one
+# report: lines and branches over rtl/ per unit, and every cover point of
+# dv/coverage/cover_points.list.
+coverage:
+	@status=0; \
+	BUILD=$(abspath $(BUILD)) COVERAGE=1 dv/run_tests.sh || status=1; \
+	python3 dv/coverage/report.py --build $(abspath $(BUILD))/coverage || status=1; \
+	exit $$status
 
 # ELAB
 # Yosys reads the whole design through slang; check fails on loops, undriven or

@@ -5,9 +5,18 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD:-$root/build}/test
 jobs=${JOBS:-$(nproc)}
 filter=${TESTS:-}
+coverage=${COVERAGE:-0}
+# Instrumented builds live apart from the plain ones, so switching between
+# make test and make coverage does not rebuild every bench.
+coverage_data=${BUILD:-$root/build}/coverage/data
+[[ $coverage == 1 ]] && build=${BUILD:-$root/build}/coverage/test
 mkdir -p "$build"
 rm -rf "$build/results"
 mkdir -p "$build/results"
+if [[ $coverage == 1 ]]; then
+  rm -rf "$coverage_data"
+  mkdir -p "$coverage_data"
+fi
 
 declare -A config_params
 while read -r name params; do
@@ -72,6 +81,10 @@ verilator_options=(--timing --assert -Wno-fatal -Wno-lint -Wno-style
   --x-initial unique --x-assign unique)
 optimization=(OPT_SLOW=-O0 OPT_GLOBAL=-O0)
 runtime_objects=(verilated verilated_dpi verilated_threads verilated_timing)
+if [[ $coverage == 1 ]]; then
+  verilator_options+=(--coverage-line --coverage-user)
+  runtime_objects+=(verilated_cov verilated_covergroup)
+fi
 runtime=$build/runtime
 rm -rf "$runtime"
 mkdir -p "$runtime"
@@ -159,8 +172,10 @@ run_one() {
     echo "FAIL $run (no binary)"
     return
   fi
+  local data=()
+  [[ $coverage == 1 ]] && data=(+verilator+coverage+file+"$coverage_data/$run.dat")
   (cd "$root" && timeout 1200 "$dir/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-      +seed="$seed" $rest) > "$log" 2>&1
+      +seed="$seed" "${data[@]}" $rest) > "$log" 2>&1
   local rc=$?
   echo "run $run $((SECONDS - start))" >> "$build/results/times"
   if [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "$log" && ! grep -qE '^(TEST FAILED|%Error|%Fatal)' "$log"; then
@@ -216,12 +231,16 @@ done
 # SUMMARY
 # A failing run that is listed as a known issue is reported as XFAIL and does not fail the target.
 passed=0; failed=0; expected=0
+[[ $coverage == 1 ]] && : > "$coverage_data/runs"
 for index in "${!runs[@]}"; do
   if ! grep -qE '^(PASS|FAIL) ' "$build/results/$index" 2> /dev/null; then
     echo "FAIL ${runs[index]%%|*} (no result)" >> "$build/results/$index"
   fi
   while IFS= read -r line; do
     read -r verdict run _ <<< "$line"
+    if [[ $coverage == 1 && $verdict =~ ^(PASS|FAIL)$ ]]; then
+      echo "$run $verdict" >> "$coverage_data/runs"
+    fi
     if [[ "$verdict" == FAIL && "$known" == *" $run "* ]]; then
       echo "XFAIL${line#FAIL}"
       expected=$((expected + 1))
