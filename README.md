@@ -62,7 +62,7 @@ the top-level tests.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make lint test elab mutants
+make lint test elab coverage formal mutants
 ```
 
 | target | what it does |
