@@ -136,10 +136,19 @@ build_one() {
   rm -f "$dir/sim"
   mkdir -p "$dir/obj"
 
+  # Coverage counts start once reset has taken hold, in every bench with a
+  # clock and a reset.
+  local extra=()
+  if [[ $coverage == 1 ]] && grep -qw rst_n "$root/$bench_dir"/*.sv && grep -qw clk "$root/$bench_dir"/*.sv; then
+    printf 'bind %s mkc_coverage_start u_coverage_start (\n  .clk  (clk),\n  .rst_n(rst_n)\n);\n' \
+      "$top" > "$dir/coverage_start.sv"
+    extra=(dv/coverage/mkc_coverage_start.sv "$dir/coverage_start.sv")
+  fi
+
   # Verilate, then wait for the shared runtime, then compile and link.
   if (cd "$root" && verilator --cc --exe --main "${verilator_options[@]}" -j "$threads" \
         -Mdir "$dir/obj" -o "../sim" --top-module "$top" \
-        $params -f "$bench_dir/files.f") > "$dir/build.log" 2>&1; then
+        $params -f "$bench_dir/files.f" "${extra[@]}") > "$dir/build.log" 2>&1; then
     while [[ ! -e $runtime/ready && ! -e $runtime/failed ]]; do
       sleep 1
     done
