@@ -81,8 +81,11 @@ verilator_options=(--timing --assert -Wno-fatal -Wno-lint -Wno-style
   --x-initial unique --x-assign unique)
 optimization=(OPT_SLOW=-O0 OPT_GLOBAL=-O0)
 runtime_objects=(verilated verilated_dpi verilated_threads verilated_timing)
+# Verilator splits a straight-line always_comb into its statements and then
+# counts the block only when it settles at time zero, so instrumented builds
+# keep blocks whole.
 if [[ $coverage == 1 ]]; then
-  verilator_options+=(--coverage-line --coverage-user)
+  verilator_options+=(--coverage-line --coverage-user -fno-split)
   runtime_objects+=(verilated_cov verilated_covergroup)
 fi
 runtime=$build/runtime

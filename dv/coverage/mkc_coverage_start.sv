@@ -1,16 +1,15 @@
-// Clears the coverage counts once the first reset has taken hold.
+// Clears the coverage counts when the first reset takes hold.
 module mkc_coverage_start (
   input logic clk,
   input logic rst_n
 );
 
   // Before reset the state is random, so every case and if arm of a state
-  // machine can fire once without any stimulus. Counting restarts on the
-  // falling clock edge after the first rising edge in reset, once every flop
-  // with a reset holds its reset value.
+  // machine can fire without any stimulus. Counting restarts when reset falls,
+  // or at the first clock edge in reset if it starts low. A reset arm that runs
+  // in the same step before the clear is counted again at the next clock edge.
   initial begin
-    @(posedge clk iff rst_n === 1'b0);
-    @(negedge clk);
+    @(negedge rst_n or posedge clk iff rst_n === 1'b0);
     $c("Verilated::threadContextp()->coveragep()->zero();");
   end
 

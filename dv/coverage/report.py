@@ -44,6 +44,14 @@ def unit_of(path):
     return "other"
 
 
+def source_line(sources, file, line):
+    if file not in sources:
+        path = ROOT / file
+        sources[file] = path.read_text().splitlines() if path.is_file() else []
+    lines = sources[file]
+    return lines[line - 1].strip() if 0 < line <= len(lines) else ""
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -195,6 +203,7 @@ def main():
     # of one if or ?: share a line.
     line_hit = defaultdict(bool)
     line_points = defaultdict(set)
+    sources = {}
     arm_hit = defaultdict(bool)
     user_hit = defaultdict(int)
     user_seen = set()
@@ -267,7 +276,6 @@ def main():
         print(note)
 
     # UNHIT LISTS
-    sources = {}
     with open(build / "unhit.txt", "w") as listing:
         for unit in UNIT_ORDER:
             files_of_unit = sorted(file for file in unhit if unit_of(file) == unit)
@@ -275,10 +283,8 @@ def main():
                 continue
             listing.write(f"{unit}\n")
             for file in files_of_unit:
-                if file not in sources:
-                    sources[file] = (ROOT / file).read_text().splitlines()
                 for line, kind, comment in sorted(unhit[file]):
-                    text = sources[file][line - 1].strip() if line <= len(sources[file]) else ""
+                    text = source_line(sources, file, line)
                     arm = f" {comment}" if comment else ""
                     listing.write(f"  {file}:{line} {kind}{arm}: {text}\n")
     print(f"unhit lines and branches: {build / 'unhit.txt'}")
