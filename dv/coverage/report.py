@@ -258,25 +258,25 @@ def main():
         if not hit:
             unhit[arm[0]].append((arm[1], "branch", arm[3]))
 
-    print(f"{'unit':<16} {'lines':>22} {'branches':>22}")
+    table = [f"{'unit':<16} {'lines':>22} {'branches':>22}"]
     all_lines = [0, 0]
     all_arms = [0, 0]
     for unit in UNIT_ORDER:
         if unit not in totals:
             continue
         lines_hit, lines, arms_hit, arms = totals[unit]
-        print(f"{unit:<16} {figure(lines_hit, lines):>22} {figure(arms_hit, arms):>22}")
+        table.append(f"{unit:<16} {figure(lines_hit, lines):>22} {figure(arms_hit, arms):>22}")
         all_lines[0] += lines_hit
         all_lines[1] += lines
         all_arms[0] += arms_hit
         all_arms[1] += arms
-    print(f"{'total':<16} {figure(*all_lines):>22} {figure(*all_arms):>22}")
-    print(f"{len(files)} data files, {len(excluded)} exclusions")
-    for note in notes:
-        print(note)
+    table.append(f"{'total':<16} {figure(*all_lines):>22} {figure(*all_arms):>22}")
+    table.append(f"{len(files)} data files, {len(excluded)} exclusions")
+    print("\n".join(table + notes))
 
     # UNHIT LISTS
     with open(build / "unhit.txt", "w") as listing:
+        listing.write("\n".join(table) + "\n\n")
         for unit in UNIT_ORDER:
             files_of_unit = sorted(file for file in unhit if unit_of(file) == unit)
             if not files_of_unit:
