@@ -5,9 +5,18 @@ root=$(cd "$(dirname "$0")/.." && pwd)
 build=${BUILD:-$root/build}/test
 jobs=${JOBS:-$(nproc)}
 filter=${TESTS:-}
+coverage=${COVERAGE:-0}
+# Instrumented builds live apart from the plain ones, so switching between
+# make test and make coverage does not rebuild every bench.
+coverage_data=${BUILD:-$root/build}/coverage/data
+[[ $coverage == 1 ]] && build=${BUILD:-$root/build}/coverage/test
 mkdir -p "$build"
 rm -rf "$build/results"
 mkdir -p "$build/results"
+if [[ $coverage == 1 ]]; then
+  rm -rf "$coverage_data"
+  mkdir -p "$coverage_data"
+fi
 
 declare -A config_params
 while read -r name params; do
@@ -72,6 +81,13 @@ verilator_options=(--timing --assert -Wno-fatal -Wno-lint -Wno-style
   --x-initial unique --x-assign unique)
 optimization=(OPT_SLOW=-O0 OPT_GLOBAL=-O0)
 runtime_objects=(verilated verilated_dpi verilated_threads verilated_timing)
+# Verilator splits a straight-line always_comb into its statements and then
+# counts the block only when it settles at time zero, so instrumented builds
+# keep blocks whole.
+if [[ $coverage == 1 ]]; then
+  verilator_options+=(--coverage-line --coverage-user -fno-split)
+  runtime_objects+=(verilated_cov verilated_covergroup)
+fi
 runtime=$build/runtime
 rm -rf "$runtime"
 mkdir -p "$runtime"
@@ -123,10 +139,19 @@ build_one() {
   rm -f "$dir/sim"
   mkdir -p "$dir/obj"
 
+  # Coverage counts start once reset has taken hold, in every bench with a
+  # clock and a reset.
+  local extra=()
+  if [[ $coverage == 1 ]] && grep -qw rst_n "$root/$bench_dir"/*.sv && grep -qw clk "$root/$bench_dir"/*.sv; then
+    printf 'bind %s mkc_coverage_start u_coverage_start (\n  .clk  (clk),\n  .rst_n(rst_n)\n);\n' \
+      "$top" > "$dir/coverage_start.sv"
+    extra=(dv/coverage/mkc_coverage_start.sv "$dir/coverage_start.sv")
+  fi
+
   # Verilate, then wait for the shared runtime, then compile and link.
   if (cd "$root" && verilator --cc --exe --main "${verilator_options[@]}" -j "$threads" \
         -Mdir "$dir/obj" -o "../sim" --top-module "$top" \
-        $params -f "$bench_dir/files.f") > "$dir/build.log" 2>&1; then
+        $params -f "$bench_dir/files.f" "${extra[@]}") > "$dir/build.log" 2>&1; then
     while [[ ! -e $runtime/ready && ! -e $runtime/failed ]]; do
       sleep 1
     done
@@ -159,8 +184,10 @@ run_one() {
     echo "FAIL $run (no binary)"
     return
   fi
+  local data=()
+  [[ $coverage == 1 ]] && data=(+verilator+coverage+file+"$coverage_data/$run.dat")
   (cd "$root" && timeout 1200 "$dir/sim" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-      +seed="$seed" $rest) > "$log" 2>&1
+      +seed="$seed" "${data[@]}" $rest) > "$log" 2>&1
   local rc=$?
   echo "run $run $((SECONDS - start))" >> "$build/results/times"
   if [[ $rc -eq 0 ]] && grep -q '^TEST PASSED' "$log" && ! grep -qE '^(TEST FAILED|%Error|%Fatal)' "$log"; then
@@ -216,12 +243,16 @@ done
 # SUMMARY
 # A failing run that is listed as a known issue is reported as XFAIL and does not fail the target.
 passed=0; failed=0; expected=0
+[[ $coverage == 1 ]] && : > "$coverage_data/runs"
 for index in "${!runs[@]}"; do
   if ! grep -qE '^(PASS|FAIL) ' "$build/results/$index" 2> /dev/null; then
     echo "FAIL ${runs[index]%%|*} (no result)" >> "$build/results/$index"
   fi
   while IFS= read -r line; do
     read -r verdict run _ <<< "$line"
+    if [[ $coverage == 1 && $verdict =~ ^(PASS|FAIL)$ ]]; then
+      echo "$run $verdict" >> "$coverage_data/runs"
+    fi
     if [[ "$verdict" == FAIL && "$known" == *" $run "* ]]; then
       echo "XFAIL${line#FAIL}"
       expected=$((expected + 1))
