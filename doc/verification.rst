@@ -280,16 +280,16 @@ Requirements and tests
      - every ``top_*`` run
    * - Narrow, unaligned, WRAP and FIXED bursts
      - Model line split, masks and R lane data
-     - ``frontend_*``, ``top_rand_*``
+     - ``frontend_*``, ``top_rand_*``, ``top_axi_bursts_*``, ``top_axi_limits_*``
    * - Device poison forwarded
      - Model flit poison and ``EVT_DEV_POISON`` count
      - ``frontend_*``, ``top_rand_*``
    * - Fabric poison and data errors returned with SLVERR
      - Model RRESP and RUSER per row
-     - ``top_rand_errors_*``
+     - ``top_rand_errors_*``, ``top_fabric_status_*`` (every opcode and status, poison on each chunk)
    * - Buffer SECDED, single and double bit errors
      - Injected flips, model responses and counters
-     - ``frontend_*`` and ``top_wbuf_ded_*`` (write buffer); no test injects into the read buffer yet
+     - ``frontend_*`` and ``top_wbuf_ded_*`` (write buffer), ``top_rbuf_errors_*`` (read buffer, both widths, narrow beats)
    * - A failure aborts every younger uncommitted write
      - Failure scoreboard, F+4 rule
      - ``top_rand_errors_*``, ``top_fail_after_completed_*``, ``top_relaxed_fence_*``
@@ -304,13 +304,13 @@ Requirements and tests
      - ``top_drain_reenable_*``, ``top_fail_after_completed_*``
    * - Timeouts
      - Model window, late messages, abort acknowledge
-     - ``top_rand_errors_late_*``, ``top_rand_errors_drop_*``, ``top_timeout_race_*``
+     - ``top_rand_errors_late_*``, ``top_rand_errors_drop_*``, ``top_timeout_race_*``, ``top_fabric_timeouts_*`` (each phase)
    * - Unexpected fabric messages
      - Injected messages, ``ERR_PROTOCOL`` records
-     - ``fabric_port_*``
+     - ``fabric_port_*``, ``top_fabric_bad_grant_*``
    * - Register map, reset values and PSLVERR
      - Register walk against the map
-     - ``regs_header*``, ``top_regs_basic_*``
+     - ``regs_header*``, ``top_regs_basic_*``, ``top_regs_walk_*``, ``top_log_full_*``, ``top_int_mask_reserved_small``, ``top_int_clear_race_*``
    * - Retried write older than successors holding completions
      - Directed case, commit order scoreboard
      - ``top_retry_older_*``
@@ -659,25 +659,31 @@ Make targets
    * - ``synth``
      - outside CI
      - Synthesis and timing of the default configuration
-   * - ``coverage``
-     - not built yet
-     - 90% of RTL lines and branches and every cover point above
-   * - ``formal``
+   * - ``pnr``
      - outside CI
-     - SymbiYosys proofs at small sizes of the ordering engine (age rows,
-       commit pick, dead writes, fences, line CAM) and of containment's
-       failure hold. Single ownership across both tracker kinds, nothing lost
-       or duplicated and bounded progress are not proved yet
+     - Layout of the reduced cuts of *Mackerel-IOCU design*, section
+       "Layout", their report, and the gate-level checks of ``dv/gate`` on
+       the synthesized netlist of the small configuration
+   * - ``coverage``
+     - CI
+     - The runs of ``test``, built with Verilator line and user coverage.
+       At least 90% of the lines and of the branches under ``rtl/``, every
+       exclusion of ``dv/coverage/exclusions.list`` with its reason, and
+       every cover point of ``dv/coverage/cover_points.list`` hit
+   * - ``formal``
+     - CI
+     - The SymbiYosys proofs listed above
    * - ``mutants``
      - CI
      - Thirty one-line RTL faults from a committed table, each run against
        the test that catches it
 
+When ``test`` and ``coverage`` are given together, the tests run once,
+instrumented, inside ``coverage``, with the same PASS and FAIL lines.
+
 Status
 ======
 
-Every run in ``dv/tests.list`` passes, and ``dv/known_failures.list`` is
-empty. No test injects flips into the read buffer yet, so its single and
-double bit error paths are not exercised. ``make coverage`` does not exist yet, so the cover points above are
-not counted. The README gives the measured figures and the make target of
-each.
+Every run in ``dv/tests.list`` passes except those listed in
+``dv/known_failures.list``, and the README gives the measured figures, the
+known issues and the make target of each figure.
