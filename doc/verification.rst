@@ -372,6 +372,18 @@ Requirements and tests
      - The home checks every retry and credit grant in every run, and the
        test prints the measured range
      - ``top_retry_timing_mixed``, ``top_retry_timing_grant_first_mixed``
+   * - Every credit counter at zero with work waiting, and one credit per counter
+     - Home holds each counter in turn, model order and data checks
+     - ``top_fabric_credit_starve_*``, ``top_fabric_one_credit_*``, ``top_rand_one_credit_mixed``
+   * - Full tracker pools of each kind
+     - Home holds grants and completions until every tracker is busy
+     - ``top_fabric_trackers_full_*``
+   * - Every stream state transition, drain and re-enable racing a failure
+     - ``S_STATUS`` against the model's allowed states
+     - ``top_fabric_stream_states_*``
+   * - Reset with lines blocked and credits reserved, access in cycle 1
+     - Home abandons and restores, model responses after reset
+     - ``top_fabric_reset_busy_*``, ``top_reset_mid_*``, ``top_first_cycle_*``
    * - Every row of the design review
      - See *Design review*
      - see *Design review*
