@@ -9,7 +9,7 @@ WAIVERS := rtl/lint/verilator_waivers.vlt
 FORMAT_FLAGS := .verible-format.flags
 FORMAT_CHECK ?= 1
 
-.PHONY: all lint test elab model formal mutants synth clean
+.PHONY: all lint test elab model formal mutants synth pnr clean
 
 all: lint test elab
 
@@ -85,3 +85,9 @@ clean:
 # Full default design through Yosys and the ASAP7 libraries, timed at 333 MHz.
 synth:
 	$(MAKE) -C syn BUILD=$(abspath $(BUILD))/synth
+
+# PNR
+# Reduced cuts of the design through the whole layout flow, one at a time,
+# then the report of every cut and the gate-level checks.
+pnr:
+	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/pnr

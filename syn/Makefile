@@ -9,9 +9,20 @@ FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 # Yosys's abc stalls when TMPDIR is a long path, so it is pinned to /tmp.
 export TMPDIR    := /tmp
-export NUM_CORES := $(shell nproc)
+export NUM_CORES ?= $(shell nproc)
 
-.PHONY: synth snapshot flow timing summary clean
+# LAYOUT CUTS
+# Each cut is laid out in its own folder, one after the other, because two
+# layouts at once do not fit in memory. The gate-level checks run on the
+# synthesized netlist of the small cut.
+PNR_CUTS  ?= order_32x48x8 small
+GATE_CUT  ?= small
+GATE_RUN  := $(REPO)/dv/gate/run.sh
+CUT_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/config.mk CUT=$(CUT) WORK_HOME=$(BUILD)/$(CUT) RTL_ROOT=$(BUILD)/$(CUT)/src
+CUT_RESULTS = $(BUILD)/$(CUT)/results/asap7/mkc_iocu/$(CUT)
+
+.PHONY: synth snapshot flow timing summary pnr cut_snapshot cut_synth cut_layout layout_report gate clean
 
 synth: snapshot
 	$(MAKE) flow
@@ -33,6 +44,39 @@ timing:
 
 summary:
 	python3 summary.py $(REPORTS) $(LOGS)
+
+# LAYOUT
+pnr:
+	@mkdir -p $(BUILD); status=0; for cut in $(PNR_CUTS); do \
+	  echo "layout of $$cut, log in $(BUILD)/$$cut.log"; \
+	  $(MAKE) --no-print-directory cut_layout CUT=$$cut > $(BUILD)/$$cut.log 2>&1 || status=1; \
+	done; \
+	python3 layout_report.py $(BUILD) $(PNR_CUTS) || status=1; \
+	$(MAKE) --no-print-directory gate CUT=$(GATE_CUT) || status=1; \
+	exit $$status
+
+cut_snapshot:
+	rm -rf $(BUILD)/$(CUT)
+	mkdir -p $(BUILD)/$(CUT)/src
+	cp -r $(REPO)/rtl $(BUILD)/$(CUT)/src/
+
+cut_synth: cut_snapshot
+	$(CUT_FLOW) synth
+
+cut_layout: cut_synth
+	$(CUT_FLOW) finish
+	$(CUT_FLOW) run RUN_SCRIPT=$(CURDIR)/layout.tcl RUN_LOG_NAME_STEM=7_layout
+
+layout_report:
+	python3 layout_report.py $(BUILD) $(PNR_CUTS)
+
+# GATE LEVEL
+# The checks take the Yosys netlist of the cut, before placement.
+gate:
+	@if [ ! -x $(GATE_RUN) ]; then \
+	  echo "FAIL gate: $(GATE_RUN) is missing"; exit 1; \
+	fi; \
+	$(GATE_RUN) $(CUT_RESULTS)/1_2_yosys.v $(CUT)
 
 clean:
 	rm -rf $(BUILD)

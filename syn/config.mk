@@ -1,6 +1,33 @@
 export PLATFORM        = asap7
-export DESIGN_NAME     = mkc_iocu
 export DESIGN_NICKNAME = mkc_iocu
+
+# CUTS
+# CUT picks the top module and its parameters. make synth runs the default
+# design. The layouts run reduced cuts, because the default design is several
+# times what this machine can place and route.
+CUT ?= default
+
+TOP_default    = mkc_iocu
+PARAMS_default =
+
+TOP_small    = mkc_iocu
+PARAMS_small = DATA_WIDTH 256 NUM_WR_TRACKERS 8 NUM_RD_TRACKERS 8 NUM_STREAMS 1 NUM_SLICES 2
+
+TOP_order_32x48x8    = mkc_order_engine
+PARAMS_order_32x48x8 = NUM_WR_TRACKERS 32 NUM_RD_TRACKERS 48 NUM_STREAMS 8
+
+TOP_order_16x24x4    = mkc_order_engine
+PARAMS_order_16x24x4 = NUM_WR_TRACKERS 16 NUM_RD_TRACKERS 24 NUM_STREAMS 4
+
+ifeq ($(TOP_$(CUT)),)
+  $(error unknown CUT $(CUT))
+endif
+
+export DESIGN_NAME        = $(TOP_$(CUT))
+export VERILOG_TOP_PARAMS = $(PARAMS_$(CUT))
+ifneq ($(CUT),default)
+  export FLOW_VARIANT = $(CUT)
+endif
 
 SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 
@@ -36,3 +63,7 @@ export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# LAYOUT
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.60

@@ -1,6 +1,10 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
+# Reset paths are left out before placement. The reset net has no buffer tree
+# yet, so its fanout would swamp every report. The layout times them.
+set_false_path -from [get_ports rst_n]
+
 set reports $::env(REPORTS_DIR)
 set summary [open $reports/synth_summary.txt w]
 
