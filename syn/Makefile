@@ -13,9 +13,9 @@ export NUM_CORES ?= $(shell nproc)
 
 # LAYOUT CUTS
 # Each cut is laid out in its own folder, one after the other, because two
-# layouts at once do not fit in memory. The gate-level checks run on the
-# synthesized netlist of the small cut.
-PNR_CUTS  ?= order_32x48x8 small
+# layouts at once do not fit in memory. The whole block at the small size is
+# too large to lay out, so it is only synthesized, for the gate-level checks.
+PNR_CUTS  ?= order_16x24x4 frontend_small
 GATE_CUT  ?= small
 GATE_RUN  := $(REPO)/dv/gate/run.sh
 CUT_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -52,6 +52,8 @@ pnr:
 	  $(MAKE) --no-print-directory cut_layout CUT=$$cut > $(BUILD)/$$cut.log 2>&1 || status=1; \
 	done; \
 	python3 layout_report.py $(BUILD) $(PNR_CUTS) || status=1; \
+	echo "synthesis of $(GATE_CUT), log in $(BUILD)/$(GATE_CUT).log"; \
+	$(MAKE) --no-print-directory cut_synth CUT=$(GATE_CUT) > $(BUILD)/$(GATE_CUT).log 2>&1 || status=1; \
 	$(MAKE) --no-print-directory gate CUT=$(GATE_CUT) || status=1; \
 	exit $$status
 
@@ -71,12 +73,13 @@ layout_report:
 	python3 layout_report.py $(BUILD) $(PNR_CUTS)
 
 # GATE LEVEL
-# The checks take the Yosys netlist of the cut, before placement.
+# The checks take the Yosys netlist of the cut, whose name is also its line in
+# dv/configs.list.
 gate:
 	@if [ ! -x $(GATE_RUN) ]; then \
 	  echo "FAIL gate: $(GATE_RUN) is missing"; exit 1; \
 	fi; \
-	$(GATE_RUN) $(CUT_RESULTS)/1_2_yosys.v $(CUT)
+	BUILD=$(BUILD) $(GATE_RUN) $(CUT_RESULTS)/1_2_yosys.v $(CUT)
 
 clean:
 	rm -rf $(BUILD)

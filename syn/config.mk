@@ -16,8 +16,23 @@ PARAMS_small = DATA_WIDTH 256 NUM_WR_TRACKERS 8 NUM_RD_TRACKERS 8 NUM_STREAMS 1 
 TOP_order_32x48x8    = mkc_order_engine
 PARAMS_order_32x48x8 = NUM_WR_TRACKERS 32 NUM_RD_TRACKERS 48 NUM_STREAMS 8
 
+TOP_order_24x36x8    = mkc_order_engine
+PARAMS_order_24x36x8 = NUM_WR_TRACKERS 24 NUM_RD_TRACKERS 36 NUM_STREAMS 8
+
 TOP_order_16x24x4    = mkc_order_engine
 PARAMS_order_16x24x4 = NUM_WR_TRACKERS 16 NUM_RD_TRACKERS 24 NUM_STREAMS 4
+
+TOP_frontend_small    = mkc_axi_frontend
+PARAMS_frontend_small = DATA_WIDTH 256 NUM_WR_TRACKERS 8 NUM_RD_TRACKERS 8 NUM_STREAMS 1
+
+TOP_frontend_mixed    = mkc_axi_frontend
+PARAMS_frontend_mixed = DATA_WIDTH 256 NUM_WR_TRACKERS 32 NUM_RD_TRACKERS 48 NUM_STREAMS 4
+
+TOP_rd_tracker_small    = mkc_rd_tracker
+PARAMS_rd_tracker_small = DATA_WIDTH 256 NUM_RD_TRACKERS 8 NUM_STREAMS 1
+
+TOP_rd_tracker_mixed    = mkc_rd_tracker
+PARAMS_rd_tracker_mixed = DATA_WIDTH 256 NUM_RD_TRACKERS 48 NUM_STREAMS 4
 
 ifeq ($(TOP_$(CUT)),)
   $(error unknown CUT $(CUT))
