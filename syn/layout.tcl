@@ -29,7 +29,9 @@ set macros 0
 set area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if {[string match CORE_* [$master getType]] && [$master getType] ne "CORE"} {
+  set type [$master getType]
+  if {[string match CORE_SPACER* $type] || [string match CORE_WELLTAP* $type]
+      || [string match ENDCAP* $type] || [regexp {^(FILLER|DECAP|TAPCELL)} [$master getName]]} {
     continue
   }
   if {[$master isBlock]} {
