@@ -18,8 +18,13 @@ export NUM_CORES ?= $(shell nproc)
 PNR_CUTS  ?= order_16x24x4 frontend_small
 GATE_CUT  ?= small
 GATE_RUN  := $(REPO)/dv/gate/run.sh
+
+# The detail router took 14 GB on six threads for the 38,000-cell ordering
+# engine cut, so layouts run on four threads to leave room for other builds.
+PNR_CORES ?= 4
 CUT_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/config.mk CUT=$(CUT) WORK_HOME=$(BUILD)/$(CUT) RTL_ROOT=$(BUILD)/$(CUT)/src
+	DESIGN_CONFIG=$(CURDIR)/config.mk CUT=$(CUT) WORK_HOME=$(BUILD)/$(CUT) RTL_ROOT=$(BUILD)/$(CUT)/src \
+	NUM_CORES=$(PNR_CORES)
 CUT_RESULTS = $(BUILD)/$(CUT)/results/asap7/mkc_iocu/$(CUT)
 
 .PHONY: synth snapshot flow timing summary pnr cut_snapshot cut_synth cut_layout layout_report gate clean
