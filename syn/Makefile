@@ -19,8 +19,8 @@ PNR_CUTS  ?= order_16x24x4 frontend_small
 GATE_CUT  ?= small
 GATE_RUN  := $(REPO)/dv/gate/run.sh
 
-# The detail router took 14 GB on six threads for the 38,000-cell ordering
-# engine cut, so layouts run on four threads to leave room for other builds.
+# Layouts run on four threads to leave cores and memory for other builds. The
+# detail router reached 14 GB on six threads for the ordering engine cut.
 PNR_CORES ?= 4
 CUT_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/config.mk CUT=$(CUT) WORK_HOME=$(BUILD)/$(CUT) RTL_ROOT=$(BUILD)/$(CUT)/src \
