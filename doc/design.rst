@@ -947,3 +947,129 @@ Budgets
 
 The margins are thin, so the tracker overhead outside the home's latency must
 stay within 10 cycles for writes and for reads.
+
+Layout
+======
+
+We lay out the design with the stock OpenROAD flow on the ASAP7 platform at
+3,000 ps, timed at the slow (WC) and fast (BC) corners. One
+``syn/config.mk`` and one ``syn/constraint.sdc`` serve every run, and the make
+variable ``CUT`` picks the top module and its parameters. ``make pnr`` runs
+each chosen cut through floorplan, placement, clock tree, routing and the
+final report, one after the other, then prints the figures of every cut and
+runs the gate-level checks. ``make synth`` runs the default design through
+synthesis only.
+
+The default design is 432,000 to 545,000 cells after synthesis. This machine
+places and routes about 30,000 cells an hour and needs about 18 GB for 60,000,
+so every layout is a reduced cut of about 40,000 cells or less. Buffers above
+4,096 bits stay on the fakeregfile macros in every cut.
+
+Cuts
+----
+
+The cell counts below come from synthesis of each candidate alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 36 10 10
+
+   * - Cut
+     - Top
+     - Parameters
+     - Cells
+     - In ``make pnr``
+   * - ``order_32x48x8``
+     - ``mkc_order_engine``
+     - 32 write and 48 read trackers, 8 streams
+     - 68,871
+     - no
+   * - ``order_24x36x8``
+     - ``mkc_order_engine``
+     - 24 write and 36 read trackers, 8 streams
+     - 53,964
+     - no
+   * - ``order_16x24x4``
+     - ``mkc_order_engine``
+     - 16 write and 24 read trackers, 4 streams
+     - 35,963
+     - yes
+   * - ``small``
+     - ``mkc_iocu``
+     - the small configuration (256 bits, 8 and 8 trackers, 1 stream, 2
+       slices)
+     - 97,229
+     - no
+   * - ``frontend_small``
+     - ``mkc_axi_frontend``
+     - 256 bits, 8 and 8 trackers, 1 stream
+     - 24,877
+     - yes
+   * - ``frontend_mixed``
+     - ``mkc_axi_frontend``
+     - 256 bits, 32 and 48 trackers, 4 streams
+     - 35,121
+     - no
+   * - ``rd_tracker_mixed``
+     - ``mkc_rd_tracker``
+     - 256 bits, 48 trackers, 4 streams
+     - 49,170
+     - no
+
+The ordering engine holds the deepest logic (the commit pick and the hazard
+CAM), so it is laid out first, at the largest tracker and stream counts that
+fit. The fence queue keeps its 32 entries at every size, which is why the
+engine does not shrink in proportion. The whole block at the small size is
+too large, so ``make pnr`` synthesizes it only, for the gate-level checks.
+The front end is laid out at the small size because it carries the write
+buffer macros.
+
+No layout covers the ordering engine at its default 64 write and 96 read
+trackers and 32 streams (126,000 to 143,000 cells), where its commit pick and
+hazard CAM are deepest. The containment unit, the fabric port, the write and
+read trackers and the registers are not laid out at any size. Their paths are
+timed only before placement, by ``make synth`` of the default design.
+
+Every cut uses a core utilization of 40% and a placement density of 0.60.
+
+Port delays
+-----------
+
+Every port except ``clk`` has a minimum and a maximum delay to ``clk``. In a
+unit cut the far side of a port is another unit of the bridge, so these
+budgets stand for the wiring between units, and the whole-block paths are
+timed by ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 42
+
+   * - Ports
+     - Max (ps)
+     - Min (ps)
+     - Reason
+   * - Data inputs
+     - 600
+     - 150
+     - The driver's clock-to-q and wire take 20% of the cycle. The earliest
+       arrival is one fast clock-to-q.
+   * - ``rst_n``
+     - 300
+     - 150
+     - Released synchronously by an outside synchronizer. The release must
+       then cross the reset buffer tree within the cycle (recovery).
+   * - Outputs
+     - 600
+     - 0
+     - The receiver's setup and wire take 20% of the cycle, and it needs
+       the data only through the edge.
+
+Before placement the reset net has no buffer tree, so the ``make synth``
+report leaves the paths from ``rst_n`` out. The layouts time them. There is
+no other timing exception.
+
+Results
+-------
+
+No cut had finished routing when this section was written, so no routed
+figure is given yet.
