@@ -28,9 +28,6 @@ PARAMS_frontend_small = DATA_WIDTH 256 NUM_WR_TRACKERS 8 NUM_RD_TRACKERS 8 NUM_S
 TOP_frontend_mixed    = mkc_axi_frontend
 PARAMS_frontend_mixed = DATA_WIDTH 256 NUM_WR_TRACKERS 32 NUM_RD_TRACKERS 48 NUM_STREAMS 4
 
-TOP_rd_tracker_small    = mkc_rd_tracker
-PARAMS_rd_tracker_small = DATA_WIDTH 256 NUM_RD_TRACKERS 8 NUM_STREAMS 1
-
 TOP_rd_tracker_mixed    = mkc_rd_tracker
 PARAMS_rd_tracker_mixed = DATA_WIDTH 256 NUM_RD_TRACKERS 48 NUM_STREAMS 4
 
