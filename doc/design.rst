@@ -1071,5 +1071,47 @@ no other timing exception.
 Results
 -------
 
-No cut had finished routing when this section was written, so no routed
-figure is given yet.
+Cells count every standard cell and macro of the final layout except
+fillers, decaps and tap cells, so they include the clock tree and the repair
+buffers. Utilization is their area over the core area. Slack is taken on the
+routed, extracted design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - ``order_16x24x4``
+     - ``frontend_small``
+   * - Cells
+     - 37,850
+     - not finished
+   * - Area (um2)
+     - 5,589
+     -
+   * - Utilization
+     - 42.2%
+     -
+   * - Worst setup slack, WC
+     - +0.406 ns
+     -
+   * - Worst hold slack, WC
+     - +0.063 ns
+     -
+   * - Worst setup slack, BC
+     - +1.442 ns
+     -
+   * - Worst hold slack, BC
+     - +0.037 ns
+     -
+   * - Router DRC violations
+     - 0
+     -
+   * - Unrouted nets
+     - 0
+     -
+
+The ordering engine cut meets 3,000 ps at both corners. Its worst setup path
+at WC runs from the ``cu_oe_hold`` input into the strict burst registers of
+the read fence. Detail routing took 1 hour 39 minutes and peaked at 14 GB on
+six threads.
