@@ -99,6 +99,7 @@ task automatic test_rbuf_errors();
 `endif
 endtask
 
+`ifdef MKC_TB_RAM_INJECT
 task automatic rbuf_case(int round, int kind, int row, bit narrow, int flit);
   int            chunks_per_row = cfg.row_bytes / 8;
   int            chunk  = mkc_tb_range(0, chunks_per_row - 1);
@@ -208,6 +209,7 @@ task automatic rbuf_case(int round, int kind, int row, bit narrow, int flit);
   drain_log();
   expect_read(int'(REG_LOG_STATUS), 32'h0, 0, $sformatf("LOG_STATUS after the pops, %s", name));
 endtask
+`endif
 
 // The reset mask, its inverse over the status bits, and a mask open for the status, then a
 // clear of the status drops irq.
