@@ -85,7 +85,10 @@ make lint test elab coverage formal mutants
 | `make pnr` | the layout cuts of *Mackerel-IOCU design*, section "Layout", through the OpenROAD flow, their report, and the gate-level checks of `dv/gate` | outside CI |
 
 When `test` and `coverage` are given together, the tests run once, instrumented, inside
-`coverage`. A clean-clone `.ci/run` (CI=true, empty HOME) took 47 minutes on the 8-core development machine with four test jobs while a layout shared it: `make test coverage` 24 minutes, `make mutants` 23, with lint, elaboration and the proofs beside the tests.
+`coverage`. A clean-clone `.ci/run` (CI=true, empty HOME) took 31 minutes on the 8-core development
+machine, with a niced layout run beside it: `make test coverage` 12 minutes with lint and
+elaboration beside it, `make formal` 3.4 minutes, `make mutants` 15 minutes. It printed 322
+PASS lines and no FAIL.
 
 `TESTS=<regex> make test` runs a subset, and `MUTANT_ARGS='--units frontend' make mutants`
 one unit's rows. After RTL edits, `dv/mutants/run.sh --relocate` moves the line numbers of
@@ -114,7 +117,7 @@ Each figure names the make target that measured it.
 | default design at 333 MHz, ASAP7, before placement | no negative slack | worst setup slack +0.492 ns at the slow corner (write tracker line state through the write timeout deadlines and the write request lane into the retry lists), worst hold slack -0.002 ns at the fast corner (flops into the register-file macros, before clock tree and hold repair), 519,312 cells, 60,698 flops, 72,990 um2, 22 macros, 59 minutes on a shared machine (cells per unit in *Mackerel-IOCU design*, section "Area") | `make synth` |
 | layout of the ordering engine at 16 write and 24 read trackers and 4 streams (35,963 cells after synthesis, 37,850 after layout), 3,000 ps | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | setup +0.406 ns (WC) and +1.442 ns (BC), hold +0.063 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets, 5,589 um2 at 42.2% utilization, detail routing 1 hour 39 minutes at 14 GB | `make pnr` (cut `order_16x24x4`) |
 | layout of the front end at the small size (24,877 cells after synthesis, with its register-file macros) | the same | not finished: the first run stopped in floorplan, and a second run was still in placement when this release was cut | `make pnr` (cut `frontend_small`) |
-| synthesized netlist of the small configuration (97,229 cells) against the top-level testbench in Verilator | passes | `top_rand_small` passes (the same seed and checks as the RTL run; the bound checkers and the tests that reach into RTL names are left out) | `make pnr` (`dv/gate/run.sh`) |
+| synthesized netlist of the small configuration (97,307 cells) against the top-level testbench in Verilator | passes | `top_rand_small` passes (the same seed and checks as the RTL run; the bound checkers and the tests that reach into RTL names are left out) | `make pnr` (`dv/gate/run.sh`) |
 | the same netlist started from X in Icarus | every control output known after reset | all 14 valid, ready, credit, `pready` and `irq` outputs known from the release of reset through the next 64 cycles | `make pnr` (`dv/gate/run.sh`) |
 
 Coverage per unit, from `make coverage`. Verilator counts procedural lines and the arms of
@@ -205,7 +208,7 @@ Not run or not proved:
   top-level ownership BMC reached only step 13 of the about 20 a second operation on a line
   needs. The ownership proof does not drop writes that time out before their request, which
   only simulation covers. The resend bound is a BMC at depth 14.
-- The gate-level checks run on the netlist of the small configuration (97,229 cells). The
+- The gate-level checks run on the netlist of the small configuration (97,307 cells). The
   default netlist (about 519,000 cells) would need about 13 GB to verilate, which this machine
   cannot spare beside a layout. The bound checkers and the tests that reach into RTL names
   (RAM injection, the log overflow test) are left out of the gate-level build.
