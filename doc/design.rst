@@ -1076,7 +1076,7 @@ routed, extracted design.
      - ``frontend_small``
    * - Cells
      - 37,850
-     - not finished
+     - not finished (see below)
    * - Area (um2)
      - 5,589
      -
@@ -1101,6 +1101,10 @@ routed, extracted design.
    * - Unrouted nets
      - 0
      -
+
+The front-end cut has no result. Its first run stopped in floorplan, and the
+second was stopped in its first detail routing iteration. After global
+routing, with estimated wires, its worst setup slack at WC was +1.109 ns.
 
 The ordering engine cut meets 3,000 ps at both corners. Its worst setup path
 at WC runs from the ``cu_oe_hold`` input into the strict burst registers of

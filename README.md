@@ -116,7 +116,7 @@ Each figure names the make target that measured it.
 | commit pipeline cycle model (1 stream, 3 tags, 1 fence entry) | no error, no deadlock | 453,206 states, no error | `make model` |
 | default design at 333 MHz, ASAP7, before placement | no negative slack | worst setup slack +0.492 ns at the slow corner (write tracker line state through the write timeout deadlines and the write request lane into the retry lists), worst hold slack -0.002 ns at the fast corner (flops into the register-file macros, before clock tree and hold repair), 519,312 cells, 60,698 flops, 72,990 um2, 22 macros, 59 minutes on a shared machine (cells per unit in *Mackerel-IOCU design*, section "Area") | `make synth` |
 | layout of the ordering engine at 16 write and 24 read trackers and 4 streams (35,963 cells after synthesis, 37,850 after layout), 3,000 ps | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | setup +0.406 ns (WC) and +1.442 ns (BC), hold +0.063 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets, 5,589 um2 at 42.2% utilization, detail routing 1 hour 39 minutes at 14 GB | `make pnr` (cut `order_16x24x4`) |
-| layout of the front end at the small size (24,877 cells after synthesis, with its register-file macros) | the same | not finished: the first run stopped in floorplan, and a second run was still in placement when this release was cut | `make pnr` (cut `frontend_small`) |
+| layout of the front end at the small size (24,877 cells after synthesis, with its register-file macros) | the same | not finished: the first run stopped in floorplan, and the second was stopped in its first detail routing iteration when this release was cut. After global routing its worst setup slack at the slow corner was +1.109 ns (estimated wires) | `make pnr` (cut `frontend_small`) |
 | synthesized netlist of the small configuration (97,307 cells) against the top-level testbench in Verilator | passes | `top_rand_small` passes (the same seed and checks as the RTL run; the bound checkers and the tests that reach into RTL names are left out) | `make pnr` (`dv/gate/run.sh`) |
 | the same netlist started from X in Icarus | every control output known after reset | all 14 valid, ready, credit, `pready` and `irq` outputs known from the release of reset through the next 64 cycles | `make pnr` (`dv/gate/run.sh`) |
 
@@ -190,8 +190,8 @@ Missed targets:
   the layout cuts below do.
 - `make pnr` has not run end to end in one invocation. Its steps ran one at a time: the
   ordering engine cut meets every layout target, and the gate-level checks pass on the small
-  netlist. The front-end cut (`frontend_small`) has no result yet, because its first run
-  stopped in floorplan and the second was still running when this release was cut.
+  netlist. The front-end cut (`frontend_small`) has no result, because its first run
+  stopped in floorplan and the second was stopped in detail routing to cut this release.
 - No layout covers the ordering engine at its default 64 write and 96 read trackers and 32
   streams (126,000 to 145,000 cells), which does not fit this machine's memory. The
   containment unit, the fabric port, both trackers and the registers are not laid out at any
