@@ -114,7 +114,7 @@ Each figure names the make target that measured it.
 | one-line RTL faults of the mutant table, each run against its named test | 30, at most 2 waived | 28 killed, 2 waived with reasons (m013, m024) | `make mutants` |
 | message model (2 streams, 2 slices, 3 write tags, 1 read tag) | no error, no deadlock | 3,328,046 states, no error | `make model` |
 | commit pipeline cycle model (1 stream, 3 tags, 1 fence entry) | no error, no deadlock | 453,206 states, no error | `make model` |
-| default design at 333 MHz, ASAP7, before placement | no negative slack | worst setup slack +0.492 ns at the slow corner (write tracker line state through the write timeout deadlines and the write request lane into the retry lists), worst hold slack -0.002 ns at the fast corner (flops into the register-file macros, before clock tree and hold repair), 519,312 cells, 60,698 flops, 72,990 um2, 22 macros, 59 minutes on a shared machine (cells per unit in *Mackerel-IOCU design*, section "Area") | `make synth` |
+| default design at 333 MHz, ASAP7, before placement | no negative slack | worst setup slack +0.492 ns at the slow corner (write tracker line state through the write timeout deadlines and the write request lane into the retry lists), worst hold slack -0.002 ns at the fast corner (flops into the register-file macros, before clock tree and hold repair), 519,312 cells, 60,698 flops, 72,990 um2, 22 macros, 59 minutes on a shared machine (cells per unit in *Mackerel-IOCU design*, section "Area"); run before five small RTL fixes (read line status, read buffer error count, full log, reserved mask bits, one data credit per flit), which have not been synthesized | `make synth` |
 | layout of the ordering engine at 16 write and 24 read trackers and 4 streams (35,963 cells after synthesis, 37,850 after layout), 3,000 ps | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | setup +0.406 ns (WC) and +1.442 ns (BC), hold +0.063 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets, 5,589 um2 at 42.2% utilization, detail routing 1 hour 39 minutes at 14 GB | `make pnr` (cut `order_16x24x4`) |
 | layout of the front end at the small size (24,877 cells after synthesis, with its register-file macros) | the same | not finished: the first run stopped in floorplan, and the second was stopped in its first detail routing iteration when this release was cut. After global routing its worst setup slack at the slow corner was +1.109 ns (estimated wires) | `make pnr` (cut `frontend_small`) |
 | synthesized netlist of the small configuration (97,307 cells) against the top-level testbench in Verilator | passes | `top_rand_small` passes (the same seed and checks as the RTL run; the bound checkers and the tests that reach into RTL names are left out) | `make pnr` (`dv/gate/run.sh`) |
@@ -186,7 +186,8 @@ obligations in *Mackerel-IOCU interface*.
 Missed targets:
 
 - `make synth`: hold at the fast corner misses by 0.002 ns into the register-file macros
-  before placement. Setup is met (+0.492 ns). `make synth` runs no clock tree or hold repair;
+  before placement. The last run predates five small RTL fixes, which have not been
+  synthesized. Setup is met (+0.492 ns). `make synth` runs no clock tree or hold repair;
   the layout cuts below do.
 - `make pnr` has not run end to end in one invocation. Its steps ran one at a time: the
   ordering engine cut meets every layout target, and the gate-level checks pass on the small
