@@ -726,8 +726,7 @@ Area
 The figures below come from one ``make synth`` run of the default
 configuration, before placement. It was run before the fixes to the read line
 status, the read buffer error count, the full log, the reserved mask bits and
-the per-flit data credit, which change a few hundred cells at most and have
-not been synthesized. Yosys keeps the
+the per-flit data credit, which have not been synthesized. Yosys keeps the
 hierarchy of every module above about 1,000 NAND2 equivalents and flattens
 smaller ones (FIFOs of a few entries, arbiters, the tracker line modules) into
 their parent, where they are counted. Area is the sum of the cell footprints,
