@@ -170,10 +170,12 @@ def main():
         print(f"FAIL coverage_data (no run list in {data_dir})")
         return 1
     runs = []
-    for text in runs_file.read_text().splitlines():
+    for number, text in enumerate(runs_file.read_text().splitlines(), start=1):
         fields = text.split()
-        if len(fields) == 2:
-            runs.append(fields)
+        if len(fields) != 2 or fields[1] not in ("PASS", "FAIL"):
+            print(f"FAIL coverage_data (line {number} of the run list in {data_dir} is not a run and its verdict)")
+            return 1
+        runs.append(fields)
     if not runs:
         print(f"FAIL coverage_data (the run list in {data_dir} is empty)")
         return 1
