@@ -31,6 +31,15 @@ PARAMS_frontend_mixed = DATA_WIDTH 256 NUM_WR_TRACKERS 32 NUM_RD_TRACKERS 48 NUM
 TOP_rd_tracker_mixed    = mkc_rd_tracker
 PARAMS_rd_tracker_mixed = DATA_WIDTH 256 NUM_RD_TRACKERS 48 NUM_STREAMS 4
 
+TOP_rd_tracker_24x4    = mkc_rd_tracker
+PARAMS_rd_tracker_24x4 = DATA_WIDTH 256 NUM_RD_TRACKERS 24 NUM_STREAMS 4
+
+TOP_wr_tracker_32x8    = mkc_wr_tracker
+PARAMS_wr_tracker_32x8 = NUM_WR_TRACKERS 32 NUM_STREAMS 8
+
+TOP_regs_default    = mkc_regs
+PARAMS_regs_default =
+
 ifeq ($(TOP_$(CUT)),)
   $(error unknown CUT $(CUT))
 endif
