@@ -1,5 +1,6 @@
 // Formal harness for the abort queue and failure hold of the containment unit.
 module mkc_cu_hold_formal
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_WR_TRACKERS = 4,

@@ -1,5 +1,6 @@
 // Formal harness for the fabric port with a home model and tracker models at its edges.
 module mkc_fp_formal
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 256,

@@ -8,10 +8,11 @@ smtbmc bitwuzla
 
 [script]
 # Arrays stay as flops, because as inferred memories they slow the solver down by minutes.
-read_slang --no-implicit-memories -G NUM_WR_TRACKERS=4 -G NUM_RD_TRACKERS=4 -G NUM_STREAMS=2 -G AGE_CHECKS=0 -G CAM_CHECKS=0 --top mkc_oe_formal mkc_pkg.sv mkc_fifo.sv mkc_find_first.sv mkc_rr_arbiter.sv mkc_oe_age_matrix.sv mkc_oe_commit_select.sv mkc_oe_fence_queue.sv mkc_oe_fence.sv mkc_oe_hazard_cam.sv mkc_order_engine.sv mkc_oe_formal.sv
+read_slang --no-implicit-memories -G NUM_WR_TRACKERS=4 -G NUM_RD_TRACKERS=4 -G NUM_STREAMS=2 -G AGE_CHECKS=0 -G CAM_CHECKS=0 --top mkc_oe_formal mkc_fabric_pkg.sv mkc_pkg.sv mkc_fifo.sv mkc_find_first.sv mkc_rr_arbiter.sv mkc_oe_age_matrix.sv mkc_oe_commit_select.sv mkc_oe_fence_queue.sv mkc_oe_fence.sv mkc_oe_hazard_cam.sv mkc_order_engine.sv mkc_oe_formal.sv
 prep -top mkc_oe_formal
 
 [files]
+../rtl/common/mkc_fabric_pkg.sv
 ../rtl/mkc_pkg.sv
 ../rtl/common/mkc_fifo.sv
 ../rtl/common/mkc_find_first.sv

@@ -1,5 +1,6 @@
 // Formal harness for the ordering engine with models of its neighbours.
 module mkc_oe_formal
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_WR_TRACKERS = 4,

@@ -1,5 +1,6 @@
 // Formal harness for the pick bound of the commit and abort acknowledge selection.
 module mkc_oe_progress_formal
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_WR_TRACKERS = 4,

@@ -1,5 +1,6 @@
 // Formal harness for single line ownership on the fabric, over the ordering engine harness.
 module mkc_own_formal
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_WR_TRACKERS = 4,

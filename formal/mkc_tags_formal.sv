@@ -1,5 +1,6 @@
 // Formal harness for tag allocation and release in the write trackers and the read tag table.
 module mkc_tags_formal
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 256,

@@ -1,5 +1,6 @@
 // Formal environment of the top level: a legal AXI master, APB master and fabric home.
 module mkc_top_env
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 256,

@@ -1,5 +1,6 @@
 // Formal harness for write commit order and the failure rule at the top-level ports.
 module mkc_top_order_formal
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 256,

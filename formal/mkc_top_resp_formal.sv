@@ -1,5 +1,6 @@
 // Formal harness for B and R responses of one watched AXI ID at the top-level ports.
 module mkc_top_resp_formal
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 256,

@@ -1,5 +1,6 @@
 // Mackerel-IOCU top level: AXI4 slave to sliced coherent fabric bridge.
 module mkc_iocu
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 512,

@@ -1,5 +1,6 @@
 // Protocol and order assertions for the AXI front end.
 module mkc_axi_frontend_checker
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 512,

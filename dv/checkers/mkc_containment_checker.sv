@@ -1,5 +1,6 @@
 // Checker for the containment unit.
 module mkc_containment_checker
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_WR_TRACKERS = 64,

@@ -1,5 +1,6 @@
 // Assertions on the credits, retries and answers of the fabric port.
 module mkc_fabric_port_checker
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 512,

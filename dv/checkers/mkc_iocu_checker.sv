@@ -1,5 +1,6 @@
 // Port rules of the bridge: AXI and APB handshakes, reset behaviour and fabric credits.
 module mkc_iocu_checker
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 512,

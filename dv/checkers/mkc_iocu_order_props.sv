@@ -1,5 +1,6 @@
 // Commit order, failure rule, acknowledge bound and per-ID AXI responses of the bridge.
 module mkc_iocu_order_props
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_WR_TRACKERS = 64,

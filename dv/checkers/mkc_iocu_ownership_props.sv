@@ -1,5 +1,6 @@
 // Line ownership, tags, credits and resend bound of the bridge, with the unit proofs' assumptions.
 module mkc_iocu_ownership_props
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 512,

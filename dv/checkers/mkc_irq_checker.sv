@@ -1,5 +1,6 @@
 // Interrupt latency from an error completion at the fabric port.
 module mkc_irq_checker
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 (
   input logic           clk,

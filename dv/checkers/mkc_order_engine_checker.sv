@@ -1,5 +1,6 @@
 // Assertions on the ordering engine, bound into every instance.
 module mkc_order_engine_checker
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_WR_TRACKERS = 64,

@@ -1,5 +1,6 @@
 // Checker for the read tracker: R channel rules, per-ID order, tag reuse and the output FIFO.
 module mkc_rd_tracker_checker
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 512,

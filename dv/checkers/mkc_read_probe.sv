@@ -1,5 +1,6 @@
 // Where strict read bursts spend the time from AR handshake to their first fabric request.
 module mkc_read_probe
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_RD_TRACKERS = 96

@@ -1,5 +1,6 @@
 // Assertions on the APB slave and command outputs of the register block.
 module mkc_regs_checker
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_STREAMS = 32

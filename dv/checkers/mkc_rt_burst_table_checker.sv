@@ -1,5 +1,6 @@
 // Checker for the read burst table: entry reuse, untagged beat counts and the stream busy vector.
 module mkc_rt_burst_table_checker
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_RD_TRACKERS = 96,

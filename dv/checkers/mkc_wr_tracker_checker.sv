@@ -1,5 +1,6 @@
 // Write tracker assertions, checked against a shadow of the burst and tag events.
 module mkc_wr_tracker_checker
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_WR_TRACKERS = 64,

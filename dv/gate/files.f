@@ -1,4 +1,5 @@
 +incdir+dv/top
+rtl/common/mkc_fabric_pkg.sv
 rtl/mkc_pkg.sv
 dv/models/fakeregfile_64x64.sv
 dv/models/fakeregfile_128x64.sv

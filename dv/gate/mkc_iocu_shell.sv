@@ -1,5 +1,6 @@
 // Parameterized shell that stands in for mkc_iocu and wraps the synthesized netlist.
 module mkc_iocu
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 512,

@@ -1,5 +1,6 @@
 // Reference model, home, CPU observer and traffic of the top-level testbench.
 package mkc_tb_pkg;
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 
   typedef logic [LINE_BITS-1:0] line_data_t;

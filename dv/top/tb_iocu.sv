@@ -2,6 +2,7 @@
 `timescale 1ns / 1ps
 
 module tb_iocu
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
   import mkc_tb_pkg::*;
 #(

@@ -1,6 +1,6 @@
 // (72,64) SECDED decoder, corrects one bit and flags two.
 module mkc_secded_dec
-  import mkc_pkg::*;
+  import mkc_fabric_pkg::*;
 (
   input  logic [63:0] data_i,
   input  logic [7:0]  check_i,

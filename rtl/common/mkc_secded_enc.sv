@@ -1,6 +1,6 @@
 // (72,64) SECDED encoder, extended Hamming code.
 module mkc_secded_enc
-  import mkc_pkg::*;
+  import mkc_fabric_pkg::*;
 (
   input  logic [63:0] data_i,
   output logic [7:0]  check_o

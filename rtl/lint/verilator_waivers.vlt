@@ -3,4 +3,4 @@
 lint_off -rule PINCONNECTEMPTY
 // The configuration limits in the package size testbench and checker tables, not RTL.
 lint_off -rule UNUSEDPARAM -file "*rtl/mkc_pkg.sv" -match "*MAX_TRACKERS*"
-lint_off -rule UNUSEDPARAM -file "*rtl/mkc_pkg.sv" -match "*MAX_SLICES*"
+lint_off -rule UNUSEDPARAM -file "*rtl/common/mkc_fabric_pkg.sv" -match "*MAX_SLICES*"

@@ -1,5 +1,6 @@
 // AXI4 slave front end: skid buffers, burst splitters, line assembly and the write buffer.
 module mkc_axi_frontend
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 512,

@@ -1,5 +1,6 @@
 // Containment: timeout wheel, stream states, abort broadcast, error log and interrupt.
 module mkc_containment
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_WR_TRACKERS = 64,

@@ -1,5 +1,6 @@
 // Timeout deadlines of one tracker kind, armed when ready and at the first send, checked by a scan.
 module mkc_cu_deadlines
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_TRACKERS = 64,

@@ -1,5 +1,6 @@
 // Fabric port: request lanes, acknowledges, data flits, credits, RX decode and the retry queue.
 module mkc_fabric_port
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 512,

@@ -1,5 +1,6 @@
 // Abort marks of the requests held in a two-entry input skid buffer.
 module mkc_fe_input_marks
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 (
   input  logic        clk,

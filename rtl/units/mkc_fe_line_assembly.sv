@@ -1,5 +1,6 @@
 // Merges the W beats of each line op by strobe and hands finished rows to the write buffer.
 module mkc_fe_line_assembly
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
   import mkc_fe_pkg::*;
 #(

@@ -1,5 +1,6 @@
 // Stream and abort mark of every burst that is accepted and not yet fully split.
 module mkc_fe_marks
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_BURSTS  = 64,

@@ -1,5 +1,6 @@
 // Burst and line op records passed between the front end submodules.
 package mkc_fe_pkg;
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 
   localparam int unsigned SIZE_W = 3;

@@ -1,5 +1,6 @@
 // Cuts the burst at the head of its queue into line ops, one per cycle.
 module mkc_fe_splitter
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
   import mkc_fe_pkg::*;
 #(

@@ -1,5 +1,6 @@
 // Write buffer: one SECDED-protected line per write tag, with its byte mask, poison and stream.
 module mkc_fe_wbuf
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 512,

@@ -1,5 +1,6 @@
 // One fabric request lane: resend or oldest ready request, formatted in the pick cycle.
 module mkc_fp_req_lane
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_TAGS   = 64,

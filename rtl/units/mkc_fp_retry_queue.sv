@@ -1,5 +1,6 @@
 // Retry lists per home slice, matched against the slices' credit grants.
 module mkc_fp_retry_queue
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_WR_TRACKERS = 64,

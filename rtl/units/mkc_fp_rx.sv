@@ -1,5 +1,6 @@
 // Fabric receive side: input registers, decode, answer check and credit return.
 module mkc_fp_rx
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 512,

@@ -1,5 +1,6 @@
 // Credit return of one receive channel.
 module mkc_fp_rx_credit
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 (
   input  logic clk,

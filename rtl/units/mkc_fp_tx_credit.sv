@@ -1,5 +1,6 @@
 // Credit counter of one transmit channel or request lane.
 module mkc_fp_tx_credit
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned TAKE_W = 1

@@ -1,5 +1,6 @@
 // Write data channel: tag pick, write buffer reads and flit output.
 module mkc_fp_tx_data
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 512,

@@ -1,5 +1,6 @@
 // Per-stream age matrix over the write trackers and the abort vector it yields.
 module mkc_oe_age_matrix
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_WR_TRACKERS = 64

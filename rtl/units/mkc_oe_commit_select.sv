@@ -1,5 +1,6 @@
 // Commit and abort acknowledge selection, one pick per cycle.
 module mkc_oe_commit_select
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_WR_TRACKERS = 64,

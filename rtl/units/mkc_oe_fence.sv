@@ -1,5 +1,6 @@
 // Read burst release: write burst counts, strict FIFO, fence queue, relaxed FIFO and ID order.
 module mkc_oe_fence
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_WR_TRACKERS = 64,

@@ -1,5 +1,6 @@
 // Fence queue of read bursts, each waiting on a snapshot of the writes of its stream.
 module mkc_oe_fence_queue
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_WR_TRACKERS = 64,

@@ -1,5 +1,6 @@
 // Same-line hazard CAM over every write and read tracker.
 module mkc_oe_hazard_cam
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_WR_TRACKERS = 64,

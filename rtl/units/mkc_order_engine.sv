@@ -1,5 +1,6 @@
 // Ordering engine: write age matrix, commit selection, read fences and the same-line hazard CAM.
 module mkc_order_engine
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_WR_TRACKERS = 64,

@@ -1,5 +1,6 @@
 // Read trackers, the read buffer, the read burst table and the R scheduler.
 module mkc_rd_tracker
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 512,

@@ -1,5 +1,6 @@
 // APB4 register block.
 module mkc_regs
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 512,

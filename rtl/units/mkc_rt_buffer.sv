@@ -1,5 +1,6 @@
 // Read buffer: one RAM row per read tag and data row, SECDED per 64-bit chunk.
 module mkc_rt_buffer
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 512,

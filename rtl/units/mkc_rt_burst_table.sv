@@ -1,5 +1,6 @@
 // Read burst entries, their line lists, per-ID order and the line pick.
 module mkc_rt_burst_table
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_RD_TRACKERS = 96,

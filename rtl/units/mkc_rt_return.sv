@@ -1,5 +1,6 @@
 // R beat sequencing from picked lines through the read buffer to the AXI R channel.
 module mkc_rt_return
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 512,

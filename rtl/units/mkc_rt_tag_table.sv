@@ -1,5 +1,6 @@
 // Read line state machines, arriving data checks and the free tag offer.
 module mkc_rt_tag_table
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 512,

@@ -1,5 +1,6 @@
 // Write trackers, the write burst table and B ordering.
 module mkc_wr_tracker
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_WR_TRACKERS = 64,

@@ -1,5 +1,6 @@
 // Write burst table with per-ID ordering of the AXI write responses.
 module mkc_wt_burst_table
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned NUM_BURSTS  = 64,

@@ -1,5 +1,6 @@
 // State of one write tag from allocation to retire.
 module mkc_wt_line
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 (
   input  logic          clk,

@@ -1,5 +1,6 @@
 // Fabric port test with tracker stand-ins and a sliced home model.
 module tb_fabric_port
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 512,

@@ -1,3 +1,4 @@
+rtl/common/mkc_fabric_pkg.sv
 rtl/mkc_pkg.sv
 rtl/common/mkc_secded_enc.sv
 rtl/common/mkc_secded_dec.sv

@@ -1,5 +1,6 @@
 // Unit testbench of the AXI front end against a line op model built from the AXI beats.
 module tb_frontend;
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 
   parameter int unsigned DATA_WIDTH = 512;

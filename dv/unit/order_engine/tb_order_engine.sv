@@ -1,5 +1,6 @@
 // Ordering engine testbench with behavioural neighbours and a reference model.
 module tb_order_engine
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
   import mkc_oe_tb_pkg::*;
 #(

@@ -1,3 +1,4 @@
+rtl/common/mkc_fabric_pkg.sv
 rtl/mkc_pkg.sv
 rtl/units/mkc_regs.sv
 dv/checkers/mkc_regs_checker.sv

@@ -1,5 +1,6 @@
 // Register block test that drives every register of the C header over APB.
 module tb_regs_header
+  import mkc_fabric_pkg::*;
   import mkc_pkg::*;
 #(
   parameter int unsigned DATA_WIDTH      = 512,
