@@ -40,6 +40,18 @@ PARAMS_wr_tracker_32x8 = NUM_WR_TRACKERS 32 NUM_STREAMS 8
 TOP_regs_default    = mkc_regs
 PARAMS_regs_default =
 
+TOP_containment_default    = mkc_containment
+PARAMS_containment_default =
+
+TOP_containment_mixed    = mkc_containment
+PARAMS_containment_mixed = NUM_WR_TRACKERS 32 NUM_RD_TRACKERS 48 NUM_STREAMS 4
+
+TOP_fabric_port_default    = mkc_fabric_port
+PARAMS_fabric_port_default =
+
+TOP_fabric_port_mixed    = mkc_fabric_port
+PARAMS_fabric_port_mixed = DATA_WIDTH 256 NUM_WR_TRACKERS 32 NUM_RD_TRACKERS 48 NUM_SLICES 4
+
 ifeq ($(TOP_$(CUT)),)
   $(error unknown CUT $(CUT))
 endif
