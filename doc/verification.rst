@@ -175,6 +175,11 @@ Verilator does not check the sequence operators ``or``, ``within`` and
 ``[->N]``, so every point is a plain condition, or a short ``##1`` chain, over
 registered helper signals.
 
+A directed test aimed at one of these points also reads a hit count that the
+checker keeps for it, and fails when the count is zero. The count is read by
+its RTL name, so these tests need ``MKC_TB_RTL_NAMES``, which the RTL builds
+define and the gate-level build does not.
+
 Ordering engine:
 
 * A write allocates in the cycle an older write of its stream retires, and in
@@ -184,7 +189,8 @@ Ordering engine:
 * The fence queue is full and a strict read waits in the FIFO.
 * Strict writes of one stream commit in consecutive cycles.
 * Commit and abort picks alternate.
-* A new op looks up its line in the cycle the tail of that line leaves.
+* A new op looks up its line in the cycle the tail of that line leaves, and
+  in the cycle a read that is the tail leaves.
 * A write and a read of one line are allocated in one cycle.
 * A relaxed read burst joins the strict FIFO behind a fenced burst of its ID.
 * A strict read enters the fence FIFO in the abort cycle of its stream.
@@ -206,6 +212,8 @@ Trackers:
   the line.
 * A retried write is older than strict writes of its stream that already hold
   OK completions.
+* A second untagged op of a read burst arrives before the burst is picked
+  for R.
 * A write burst allocates in the other B mode while an older burst of its ID
   still waits for its B.
 
@@ -233,6 +241,7 @@ Containment:
 * A failure arrives in a CONTAINED stream.
 * A stream is re-enabled while it has reads in flight.
 * A log record is lost, and a log pop meets a new record.
+* A fabric protocol error names a write tag in the tracker range.
 
 Ports:
 
@@ -307,7 +316,12 @@ Requirements and tests
      - ``top_rand_errors_late_*``, ``top_rand_errors_drop_*``, ``top_timeout_race_*``, ``top_fabric_timeouts_*`` (each phase)
    * - Unexpected fabric messages
      - Injected messages, ``ERR_PROTOCOL`` records
-     - ``fabric_port_*``, ``top_fabric_bad_grant_*``
+     - ``fabric_port_*``, ``top_fabric_bad_grant_*``, ``top_fabric_unexpected_write_tag_*``
+       (each phase of a waiting write, with its stream, tag and line)
+   * - Saturation of ``COUNTER`` and of the stream error count
+     - Counts preset a few events below their tops by a force on the RTL
+       register, then counted up by protocol and read data errors
+     - ``top_count_saturation_*``
    * - Register map, reset values and PSLVERR
      - Register walk against the map
      - ``regs_header*``, ``top_regs_basic_*``, ``top_regs_walk_*``, ``top_log_full_*``, ``top_int_mask_reserved_small``, ``top_int_clear_race_*``
@@ -384,6 +398,18 @@ Requirements and tests
    * - Reset with lines blocked and credits reserved, access in cycle 1
      - Home abandons and restores, model responses after reset
      - ``top_fabric_reset_busy_*``, ``top_reset_mid_*``, ``top_first_cycle_*``
+   * - A new op looks its line up in the cycle a read that is the line's
+       tail leaves
+     - Sweep of the read's last flit around the new op's arrival, home line
+       check, latency on both sides of the leaving cycle
+     - ``top_read_leave_lookup_*``
+   * - W data ahead of its AW, also while every write tag is held
+     - Model data and commit checks, no request while the tags are held
+     - ``top_w_ahead_of_aw_*``
+   * - Several untagged read ops of one burst behind an older burst of its ID
+     - SLVERR beats with RDATA zero and RUSER all ones, beat count and RLAST
+       against the model
+     - ``top_untagged_read_lines_*``
    * - Every row of the design review
      - See *Design review*
      - see *Design review*

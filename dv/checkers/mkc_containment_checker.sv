@@ -10,6 +10,7 @@ module mkc_containment_checker
   input logic                       clk,
   input logic                       rst_n,
   input mkc_fail_t                  wt_cu_fail [FAIL_PORTS],
+  input mkc_err_event_t             fp_cu_err [FP_ERR_PORTS],
   input logic [NUM_STREAMS-1:0]     cu_oe_hold,
   input mkc_abort_t                 cu_all_abort,
   input mkc_idx_event_t             cu_wt_timeout,
@@ -281,6 +282,31 @@ module mkc_containment_checker
   cover_log_pop_meets_record :
   cover property (@(posedge clk) disable iff (!rst_n) log_push && rg_cu_cmd.log_pop);
 
+  // fabric protocol error on a write tag
+  logic protocol_write_tag;
+
+  always_comb begin
+    protocol_write_tag = 1'b0;
+    for (int unsigned p = 0; p < FP_ERR_PORTS; p++) begin
+      protocol_write_tag |= fp_cu_err[p].valid & fp_cu_err[p].tag_valid & ~fp_cu_err[p].is_read;
+    end
+  end
+
+  cover_protocol_error_write_tag :
+  cover property (@(posedge clk) disable iff (!rst_n) protocol_write_tag);
+
+  // REACH COUNTS
+  // Directed top-level tests read these by hierarchical name to show that they hit their corner.
+  int unsigned reach_protocol_error_write_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reach_protocol_error_write_tag <= 0;
+    end else if (protocol_write_tag) begin
+      reach_protocol_error_write_tag <= reach_protocol_error_write_tag + 1;
+    end
+  end
+
 endmodule
 
 bind mkc_containment mkc_containment_checker #(
@@ -291,6 +317,7 @@ bind mkc_containment mkc_containment_checker #(
   .clk             (clk),
   .rst_n           (rst_n),
   .wt_cu_fail      (wt_cu_fail),
+  .fp_cu_err       (fp_cu_err),
   .cu_oe_hold      (cu_oe_hold),
   .cu_all_abort    (cu_all_abort),
   .cu_wt_timeout   (cu_wt_timeout),

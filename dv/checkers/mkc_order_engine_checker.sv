@@ -514,6 +514,7 @@ module mkc_order_engine_checker
   logic alloc_meets_pick;
   logic snapshot_meets_completion;
   logic lookup_meets_leaving_tail;
+  logic lookup_meets_leaving_read;
   logic same_cycle_line;
   logic ack_strict_commit;
   mkc_stream_t ack_stream;
@@ -526,6 +527,7 @@ module mkc_order_engine_checker
     alloc_meets_pick          = 1'b0;
     snapshot_meets_completion = 1'b0;
     lookup_meets_leaving_tail = 1'b0;
+    lookup_meets_leaving_read = 1'b0;
     for (int unsigned j = 0; j < NW; j++) begin
       if (wr_alloc_valid && (wr_stream_q[j] == fe_all_wr_alloc.stream)) begin
         alloc_meets_retire |= wr_live_q[j] & wr_retire[j];
@@ -540,6 +542,7 @@ module mkc_order_engine_checker
           && ((wr_alloc_valid && (entry_line[k] == fe_all_wr_alloc.line_addr))
               || (rd_alloc_valid && (entry_line[k] == fe_all_rd_alloc.line_addr)))) begin
         lookup_meets_leaving_tail = 1'b1;
+        lookup_meets_leaving_read |= (k >= NW);
       end
     end
     same_cycle_line   = wr_alloc_valid & rd_alloc_valid
@@ -567,6 +570,8 @@ module mkc_order_engine_checker
     ##1 (oe_all_ack_q.valid && oe_all_ack_q.commit));
   cover_lookup_at_tail_leave :
   cover property (@(posedge clk) disable iff (!rst_n) lookup_meets_leaving_tail);
+  cover_lookup_at_read_tail_leave :
+  cover property (@(posedge clk) disable iff (!rst_n) lookup_meets_leaving_read);
   cover_write_and_read_one_line :
   cover property (@(posedge clk) disable iff (!rst_n) same_cycle_line);
   cover_relaxed_behind_strict :
@@ -652,6 +657,18 @@ module mkc_order_engine_checker
   cover_credit_zero_ack :
   cover property (@(posedge clk) disable iff (!rst_n)
     !fp_oe_ack_credit_ok && !oe_all_ack_q.valid && ack_waiting);
+
+  // REACH COUNTS
+  // Directed top-level tests read these by hierarchical name to show that they hit their corner.
+  int unsigned reach_lookup_at_read_tail_leave;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reach_lookup_at_read_tail_leave <= 0;
+    end else if (lookup_meets_leaving_read) begin
+      reach_lookup_at_read_tail_leave <= reach_lookup_at_read_tail_leave + 1;
+    end
+  end
 
 endmodule
 

@@ -66,6 +66,27 @@ module mkc_rt_burst_table_checker
       untagged_q[b] |-> 32'(untagged_beats_q[b]) == beats_model[b]);
   end
 
+  // A second untagged op of a burst before the burst is picked
+  logic untagged_adds;
+
+  assign untagged_adds = fe_all_rd_alloc.valid & ~fe_all_rd_alloc.has_tag
+                       & untagged_q[fe_all_rd_alloc.burst] & ~untagged_pick[fe_all_rd_alloc.burst];
+
+  cover_untagged_ops_accumulate :
+  cover property (@(posedge clk) disable iff (!rst_n) untagged_adds);
+
+  // REACH COUNTS
+  // Directed top-level tests read these by hierarchical name to show that they hit their corner.
+  int unsigned reach_untagged_ops_accumulate;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reach_untagged_ops_accumulate <= 0;
+    end else if (untagged_adds) begin
+      reach_untagged_ops_accumulate <= reach_untagged_ops_accumulate + 1;
+    end
+  end
+
   // STREAM BUSY
   logic [NUM_STREAMS-1:0] busy_model;
 

@@ -513,6 +513,27 @@ module mkc_wr_tracker_checker
   cover_early_late_one_id :
   cover property (@(posedge clk) disable iff (!rst_n) mode_change_open_id);
 
+  // W data complete in the cycle its tag is allocated
+  logic wline_at_alloc;
+
+  assign wline_at_alloc = fe_wt_wline.valid & fe_wt_wline.has_tag & fe_all_wr_alloc.valid
+                        & fe_all_wr_alloc.has_tag & (fe_all_wr_alloc.tag == fe_wt_wline.tag);
+
+  cover_wline_at_alloc :
+  cover property (@(posedge clk) disable iff (!rst_n) wline_at_alloc);
+
+  // REACH COUNTS
+  // Directed top-level tests read these by hierarchical name to show that they hit their corner.
+  int unsigned reach_wline_at_alloc;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reach_wline_at_alloc <= 0;
+    end else if (wline_at_alloc) begin
+      reach_wline_at_alloc <= reach_wline_at_alloc + 1;
+    end
+  end
+
   // UNUSED FIELDS
   logic unused_fields;
   assign unused_fields = ^{fe_all_wburst_alloc.relaxed,

@@ -1,5 +1,6 @@
 -f rtl/mkc_iocu.f
 +define+MKC_TB_RAM_INJECT
++define+MKC_TB_RTL_NAMES
 +incdir+dv/top
 dv/checkers/mkc_axi_frontend_checker.sv
 dv/checkers/mkc_ram_inject.sv

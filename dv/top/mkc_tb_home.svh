@@ -62,6 +62,8 @@ class mkc_tb_home_msg;
   int                row;
   line_poison_t      poison = '0;
   bit                planned;          // placed by a test, outside the home settings
+  bit                stray;            // expected by no transaction of the bridge
+  longint            port_cycle = -1;
   mkc_tb_home_txn    txn;
 endclass
 
@@ -518,6 +520,20 @@ class mkc_tb_home;
     push_message(0, grant);
   endfunction
 
+  // A message no transaction of the bridge expects. The home keeps no state for it and the
+  // reference model is not told, so the test states what the bridge must log.
+  function mkc_tb_home_msg inject_stray(mkc_tb_home_kind_e kind, int slice, int tag, int status,
+                                        longint due);
+    mkc_tb_home_msg message = new_message(kind, due, slice, tag);
+    int channel = (kind inside {HOME_GRANT, HOME_CREDIT_GRANT}) ? 0 :
+                  (kind == HOME_READ_DATA) ? 2 : 1;
+    message.status  = status;
+    message.planned = 1;
+    message.stray   = 1;
+    push_message(channel, message);
+    return message;
+  endfunction
+
   // Two operations on one line are never in flight together: a write until its acknowledge is at
   // the port, a read until the cycle after its last data flit.
   function void check_line_free(int tag, longint line, longint now);
@@ -931,6 +947,11 @@ class mkc_tb_home;
     out_queue[channel].delete(pick);
     txn = message.txn;
     rx_credits[channel]--;
+    message.port_cycle = port_cycle;
+    if (message.stray) begin
+      send_stray(message);
+      return;
+    end
     case (message.kind)
       HOME_GRANT: begin
         if (!txns.exists(message.tag)) return;
@@ -1020,6 +1041,32 @@ class mkc_tb_home;
         end
       end
       default: ;
+    endcase
+  endfunction
+
+  function void send_stray(mkc_tb_home_msg message);
+    case (message.kind)
+      HOME_GRANT, HOME_CREDIT_GRANT: begin
+        rxreq_valid = 1;
+        rxreq.kind  = (message.kind == HOME_GRANT) ? FAB_DBGRANT : FAB_CREDIT_GRANT;
+        rxreq.slice = mkc_slice_t'(message.slice);
+        rxreq.tag   = mkc_tag_t'(message.tag);
+      end
+      HOME_COMPLETION, HOME_RETRY: begin
+        rxrsp_valid  = 1;
+        rxrsp.kind   = (message.kind == HOME_COMPLETION) ? FAB_COMPLETION : FAB_RETRY;
+        rxrsp.status = mkc_fab_status_e'(message.status);
+        rxrsp.slice  = mkc_slice_t'(message.slice);
+        rxrsp.tag    = mkc_tag_t'(message.tag);
+      end
+      default: begin
+        rxdat_valid  = 1;
+        rxdat.status = mkc_fab_status_e'(message.status);
+        rxdat.tag    = mkc_tag_t'(message.tag);
+        rxdat.beat   = message.row[0];
+        rxdat_data   = mkc_tb_random_line();
+        rxdat_poison = '0;
+      end
     endcase
   endfunction
 

@@ -96,6 +96,8 @@ class mkc_tb_burst;
   longint          w_ready_cycle = 0;  // W beats may start in this cycle
   int              w_lag;              // cycles from the AW handshake to the first W beat
   bit              w_early;            // W may lead the AW
+  int              aw_lag;             // with w_early, AWVALID waits this long after W may start
+  longint          aw_valid_cycle;
   bit              addr_sent;
 
   // reference side

@@ -458,10 +458,11 @@ module tb_iocu
               ref_model.write_lines_open + traffic.aw_queue[0].ops.size() <=
               cfg.write_line_limit)) begin
       aw_current = traffic.aw_queue.pop_front();
-      aw_current.w_ready_cycle = aw_current.w_early ? cycle + 1 : NEVER;
+      aw_current.w_ready_cycle  = aw_current.w_early ? cycle + 1 : NEVER;
+      aw_current.aw_valid_cycle = cycle + 1 + (aw_current.w_early ? aw_current.aw_lag : 0);
       w_list.push_back(aw_current);
     end
-    axi_awvalid <= (aw_current != null);
+    axi_awvalid <= (aw_current != null && aw_current.aw_valid_cycle <= cycle + 1);
     if (aw_current != null) begin
       axi_awid    <= ID_W'(aw_current.id);
       axi_awaddr  <= ADDR_W'(aw_current.addr);

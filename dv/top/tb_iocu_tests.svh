@@ -1,11 +1,15 @@
 `include "tb_iocu_tests_review.svh"
 `include "tb_iocu_tests_fabric.svh"
+`include "tb_iocu_tests_ordering.svh"
+`include "tb_iocu_tests_log.svh"
 
 // TEST SETUP
 // Test defaults are set before the plusargs are read, so a run line can still override them.
 function automatic void configure_test();
   configure_review_test();
   configure_fabric_test();
+  configure_ordering_test();
+  configure_log_test();
   case (cfg.test)
     "rand": begin
       cfg.w_early_percent = 10;
@@ -70,8 +74,8 @@ function automatic void configure_test();
     end
     "rand_errors", "retry_older", "fail_after_completed", "timeout_race", "reenable_reads",
     "drain_reenable", "relaxed_fence", "wbuf_ded", "unsplit_at_failure": configure_error_test();
-    "rbuf_errors", "axi_bursts", "axi_limits", "regs_walk", "log_full",
-    "int_clear_race": configure_axi_test();
+    "rbuf_errors", "axi_bursts", "axi_limits", "regs_walk", "log_full", "int_clear_race",
+    "w_ahead_of_aw", "untagged_read_lines": configure_axi_test();
     default: ;
   endcase
 endfunction
@@ -129,8 +133,40 @@ task automatic run_test();
     "fabric_reset_busy":    test_fabric_reset_busy();
     "fabric_bad_grant":     test_fabric_bad_grant();
     "fabric_one_credit":    test_fabric_one_credit();
+    "fabric_unexpected_write_tag": test_fabric_unexpected_write_tag();
+    "read_leave_lookup":    test_read_leave_lookup();
+    "w_ahead_of_aw":        test_w_ahead_of_aw();
+    "untagged_read_lines":  test_untagged_read_lines();
+    "count_saturation":     test_count_saturation();
     default: mkc_tb_error($sformatf("unknown test %s", cfg.test));
   endcase
+endtask
+
+// REACH COUNTS
+// A directed test aimed at one corner reads the hit count that the bound checkers keep for it
+// and fails when the corner was never hit. The checkers bind to RTL names, so the count can only
+// be read in a build that defines MKC_TB_RTL_NAMES.
+task automatic expect_reached(string corner);
+`ifdef MKC_TB_RTL_NAMES
+  int unsigned hits;
+  case (corner)
+    "lookup_at_read_tail_leave":
+      hits = u_dut.u_order_engine.u_checker.reach_lookup_at_read_tail_leave;
+    "wline_at_alloc": hits = u_dut.u_wr_tracker.u_wr_tracker_checker.reach_wline_at_alloc;
+    "protocol_error_write_tag":
+      hits = u_dut.u_containment.u_checker.reach_protocol_error_write_tag;
+    "untagged_ops_accumulate":
+      hits = u_dut.u_rd_tracker.u_burst_table.u_checker.reach_untagged_ops_accumulate;
+    default: begin
+      mkc_tb_error($sformatf("no reach count for %s", corner));
+      return;
+    end
+  endcase
+  $display("RESULT reach %s=%0d", corner, hits);
+  if (hits == 0) mkc_tb_error($sformatf("the test never reached %s", corner));
+`else
+  mkc_tb_error($sformatf("%s cannot be counted in a build without MKC_TB_RTL_NAMES", corner));
+`endif
 endtask
 
 task automatic start_up();

@@ -18,6 +18,16 @@ function automatic void configure_axi_test();
       cfg.set_wr_latency(20, 50);
       cfg.set_rd_latency(20, 50);
     end
+    "w_ahead_of_aw", "untagged_read_lines": begin
+      cfg.aw_valid_percent = 100;
+      cfg.w_valid_percent  = 100;
+      cfg.ar_valid_percent = 100;
+      cfg.bready_percent   = 100;
+      cfg.rready_percent   = 100;
+      cfg.cpu_poll_percent = 0;
+      cfg.set_wr_latency(20, 40);
+      cfg.set_rd_latency(20, 40);
+    end
     "regs_walk", "log_full", "int_clear_race": begin
       cfg.bready_percent   = 100;
       cfg.rready_percent   = 100;
@@ -941,4 +951,120 @@ task automatic test_int_clear_race();
     mkc_tb_note($sformatf("INT_CLEAR offset from the last flit and bit 5 after it:%s", text));
   end
   check_counters();
+endtask
+
+// W DATA AHEAD OF ITS AW
+// Writes present their W beats up to 6 cycles ahead of their AW, or with it, first on an idle
+// bridge and then while every write tag is held by writes whose completions the home keeps back,
+// so their line ops wait for a tag with the data already offered. The held writes are then let
+// go one at a time, and every write must commit its own data.
+task automatic test_w_ahead_of_aw();
+  int early_index = 0;
+  start_up();
+  for (int index = 0; index < 28; index++) begin
+    mkc_tb_burst burst = traffic.make_full_write(index % NUM_STREAMS, fresh_line(), 1 + index % 2,
+                                                 1 + index % 3, index % 3 == 0);
+    burst.w_early = 1;
+    burst.aw_lag  = index % 7;
+    traffic.aw_queue.push_back(burst);
+    if (index % 7 == 6) wait_quiet();
+  end
+
+  for (int round = 0; round < 2; round++) begin
+    longint      held[$];
+    mkc_tb_burst early[$];
+    for (int index = 0; index < NUM_WR_TRACKERS; index++) begin
+      longint line = fresh_line();
+      void'(review_plan(line, 1, FAB_OK, -1, 1, 0));
+      held.push_back(line);
+      traffic.aw_queue.push_back(traffic.make_full_write(index % NUM_STREAMS, line, 1, 5, 1));
+    end
+    foreach (held[index]) review_wait_data_in(held[index], "held write");
+
+    for (int index = 0; index < 8; index++) begin
+      longint      line = (index % 4 == 3) ? held[index] : fresh_line();
+      mkc_tb_burst burst = traffic.make_full_write(index % NUM_STREAMS, line, 1, 6 + index % 2, 0);
+      burst.w_early = 1;
+      burst.aw_lag  = mkc_tb_range(0, 6);
+      early.push_back(burst);
+      traffic.aw_queue.push_back(burst);
+    end
+    wait_cycles(60);
+    foreach (early[index]) begin
+      if (early[index].ops[0].req_cycle >= 0)
+        mkc_tb_error($sformatf("round %0d: %s requested while every write tag was held", round,
+                               early[index].describe()));
+    end
+
+    foreach (held[index]) begin
+      review_release(held[index], FAB_OK, edge_count + 2, "held write");
+      wait_cycles(mkc_tb_range(1, 12));
+    end
+    wait_quiet();
+    foreach (early[index]) begin
+      if (!early[index].ops[0].committed)
+        mkc_tb_error($sformatf("round %0d: %s did not commit", round, early[index].describe()));
+    end
+  end
+  expect_reached("wline_at_alloc");
+endtask
+
+// UNTAGGED READ LINES BEHIND AN OLDER BURST OF THEIR ID
+// Read A holds its line at the home. Behind it, with A's ARID, come bursts whose line ops take
+// no tag: first with a stream number out of range, then of a stream that a failed write has
+// contained after A was sent. Their line ops are split while A still waits, so several of one
+// burst are in before that burst's turn on R. A narrow burst over three lines gives ops of 1, 4
+// and 4 beats. Every beat must be SLVERR with RDATA zero and RUSER all ones, ARLEN+1 beats with
+// RLAST on the last, after A's beats.
+task automatic untagged_behind(int stream, int id, bit contain, string what);
+  longint      line = fresh_line();
+  longint      spread = fresh_line() + 4;
+  mkc_tb_burst older = traffic.make_full_read(0, line, 1, id, 1);
+  mkc_tb_burst followers[$];
+  void'(review_plan(line, 0, FAB_OK, -1, 1, 0));
+  traffic.ar_queue.push_back(older);
+  review_wait_request(older.ops[0], what);
+
+  if (contain) begin
+    longint failing = fresh_line();
+    bit     reached;
+    void'(review_plan(failing, 1, FAB_DATA_ERR, -1, 0, 0));
+    traffic.aw_queue.push_back(traffic.make_full_write(stream, failing, 1, 3, 0));
+    wait_stream_state(stream, STREAM_CONTAINED, 0, 200, reached);
+    if (!reached) mkc_tb_error($sformatf("%s: stream %0d was not contained", what, stream));
+    wait_cycles(8);
+  end
+
+  followers.push_back(traffic.make_shaped(0, stream, id, (spread << OFFSET_W) + 48, 8, 4, AXI_INCR,
+                                          0, 0));
+  followers.push_back(traffic.make_full_read(stream, spread + 8, 3, id, 1));
+  followers.push_back(traffic.make_shaped(0, stream, id, (spread << OFFSET_W) + 8, 3, 3,
+                                          AXI_FIXED, 0, 0));
+  foreach (followers[index]) traffic.ar_queue.push_back(followers[index]);
+  foreach (followers[index]) review_wait_accepted(followers[index], what);
+  wait_cycles(40);
+  foreach (followers[index]) begin
+    if (followers[index].r_beats_done != 0)
+      mkc_tb_error($sformatf("%s: %s answered ahead of the older burst of its ID", what,
+                             followers[index].describe()));
+  end
+  review_release(line, FAB_OK, edge_count + 2, what);
+  wait_quiet();
+  foreach (followers[index]) begin
+    if (!followers[index].responded)
+      mkc_tb_error($sformatf("%s: %s was not answered", what, followers[index].describe()));
+  end
+  drain_log();
+  clear_interrupts();
+endtask
+
+task automatic test_untagged_read_lines();
+  int stream = NUM_STREAMS - 1;
+  start_up();
+  if (NUM_STREAMS < MAX_STREAMS) untagged_behind(NUM_STREAMS, 10'h155, 0, "stream out of range");
+  untagged_behind(stream, 10'h2AA, 1, "contained stream");
+  stream_command(stream, 2);
+  wait_cycles(8);
+  check_counters();
+  expect_reached("untagged_ops_accumulate");
 endtask

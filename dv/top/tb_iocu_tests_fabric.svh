@@ -7,7 +7,7 @@ function automatic void configure_fabric_test();
   if (cfg.test == "fabric_timeouts") home.handout[3] = cfg.rows_per_line;
   case (cfg.test)
     "fabric_status", "fabric_retry", "fabric_timeouts", "fabric_stream_states",
-    "fabric_bad_grant": begin
+    "fabric_bad_grant", "fabric_unexpected_write_tag": begin
       cfg.aw_valid_percent = 100;
       cfg.w_valid_percent  = 100;
       cfg.ar_valid_percent = 100;
@@ -1009,4 +1009,137 @@ task automatic test_fabric_bad_grant();
   if (!burst.ops[0].committed) mkc_tb_error("the refused write did not commit");
   $display("RESULT fabric_bad_grant protocol_records=%0d log_head0=0x%08h stream0_errors=%0d",
            count_end - count_start, head, errors_end - errors_start);
+endtask
+
+// MESSAGES ON A WRITE TAG THAT EXPECTS NONE
+// Write W waits at the home in one phase while the home sends a message on W's tag that W
+// cannot expect in that phase: a completion before its data-buffer grant, a second grant, a
+// retry or a read data flit after its data, and a second completion, with data error status,
+// while an older write of its stream holds W's commit back. Each message is dropped and logged
+// as ERR_PROTOCOL with W's stream, tag and line. It counts in COUNTER[8] and in the stream's
+// error count, sets INT_STATUS bit 8 alone and raises irq within 16 cycles of the message at
+// the port. W then finishes as if nothing had come and commits.
+typedef enum int {
+  STRAY_COMPLETION_BEFORE_GRANT,
+  STRAY_SECOND_GRANT,
+  STRAY_RETRY_AFTER_DATA,
+  STRAY_READ_FLIT,
+  STRAY_SECOND_COMPLETION,
+  STRAY_CASES
+} mkc_tb_stray_e;
+
+task automatic fabric_wait_home_write(longint line, string what, output mkc_tb_home_txn txn);
+  int waited = 0;
+  txn = home.txn_on_line(line, 1);
+  while (txn == null && waited++ < 4000) begin
+    wait_cycles(1);
+    txn = home.txn_on_line(line, 1);
+  end
+  if (txn == null) mkc_tb_error($sformatf("%s: no request reached the home", what));
+endtask
+
+task automatic fabric_stray_case(int round, mkc_tb_stray_e kind);
+  int                stream = NUM_STREAMS - 1 - round % NUM_STREAMS;
+  string             what = $sformatf("round %0d (%s)", round, kind.name());
+  longint            line = fresh_line();
+  longint            older_line = fresh_line();
+  mkc_tb_home_plan   plan = fabric_plan(line, 1);
+  mkc_tb_burst       older;
+  mkc_tb_burst       burst;
+  mkc_tb_home_txn    txn;
+  mkc_tb_home_msg    message;
+  mkc_tb_home_kind_e message_kind;
+  int                status = FAB_OK;
+  logic [31:0]       count_before;
+  logic [31:0]       count_after;
+  logic [31:0]       errors_before;
+  logic [31:0]       errors_after;
+  logic [31:0]       int_status;
+  int                waited = 0;
+
+  clear_interrupts();
+  fabric_counter(ERR_PROTOCOL, count_before);
+  read_register(stream_block(stream) + int'(SREG_ERR_COUNT), errors_before);
+
+  // W in the phase of this round
+  if (kind == STRAY_COMPLETION_BEFORE_GRANT) plan.grant_hold = 1;
+  else if (kind != STRAY_SECOND_COMPLETION) plan.hold = 1;
+  if (kind == STRAY_SECOND_COMPLETION) begin
+    fabric_failing_write(stream, older_line, 1, 1, older);
+    review_wait_data_in(older_line, what);
+  end
+  burst = traffic.make_full_write(stream, line, 1, 2, 0);
+  traffic.aw_queue.push_back(burst);
+  fabric_wait_home_write(line, what, txn);
+  if (txn == null) return;
+  if (kind == STRAY_SECOND_COMPLETION) begin
+    while (burst.ops[0].cmp_cycle < 0 && waited++ < 4000) wait_cycles(1);
+  end else if (kind != STRAY_COMPLETION_BEFORE_GRANT) begin
+    review_wait_data_in(line, what);
+  end
+  wait_cycles(mkc_tb_range(2, 8));
+
+  // the message
+  case (kind)
+    STRAY_COMPLETION_BEFORE_GRANT: message_kind = HOME_COMPLETION;
+    STRAY_SECOND_GRANT:            message_kind = HOME_GRANT;
+    STRAY_RETRY_AFTER_DATA:        message_kind = HOME_RETRY;
+    STRAY_READ_FLIT:               message_kind = HOME_READ_DATA;
+    default: begin
+      message_kind = HOME_COMPLETION;
+      status       = FAB_DATA_ERR;
+    end
+  endcase
+  message = home.inject_stray(message_kind, txn.slice, txn.tag, status, edge_count + 2);
+  waited  = 0;
+  while (message.port_cycle < 0 && waited++ < 200) wait_cycles(1);
+  if (message.port_cycle < 0) begin
+    mkc_tb_error($sformatf("%s: the home never sent the message", what));
+    return;
+  end
+  irq_pending.push_back(message.port_cycle);
+  ref_model.expect_record(ERR_PROTOCOL, stream, 1, txn.tag, line, message.port_cycle, 1);
+  wait_cycles(20);
+
+  read_register(int'(REG_INT_STATUS), int_status);
+  fabric_counter(ERR_PROTOCOL, count_after);
+  read_register(stream_block(stream) + int'(SREG_ERR_COUNT), errors_after);
+  if (int_status != 32'(1) << ERR_PROTOCOL) begin
+    mkc_tb_error($sformatf("%s: INT_STATUS 0x%08h, expected bit %0d alone", what, int_status,
+                           ERR_PROTOCOL));
+  end
+  if (count_after != count_before + 1) begin
+    mkc_tb_error($sformatf("%s: COUNTER[ERR_PROTOCOL] went from %0d to %0d", what, count_before,
+                           count_after));
+  end
+  if (errors_after != errors_before + 1) begin
+    mkc_tb_error($sformatf("%s: S_ERR_COUNT[%0d] went from %0d to %0d", what, stream,
+                           errors_before, errors_after));
+  end
+  fabric_expect_state(stream, STREAM_NORMAL, what);
+
+  // W goes on
+  case (kind)
+    STRAY_COMPLETION_BEFORE_GRANT: begin
+      if (!home.release_grant(line, edge_count + 2))
+        mkc_tb_error($sformatf("%s: no grant held for line 0x%0h", what, line));
+    end
+    STRAY_SECOND_COMPLETION: review_release(older_line, FAB_OK, edge_count + 2, what);
+    default: review_release(line, FAB_OK, edge_count + 2, what);
+  endcase
+  wait_quiet();
+  if (!burst.ops[0].committed) mkc_tb_error($sformatf("%s: W did not commit", what));
+  if (older != null && !older.ops[0].committed)
+    mkc_tb_error($sformatf("%s: the older write did not commit", what));
+  fabric_service_log();
+endtask
+
+task automatic test_fabric_unexpected_write_tag();
+  start_up();
+  for (int round = 0; round < 2 * STRAY_CASES; round++) begin
+    fabric_stray_case(round, mkc_tb_stray_e'(round % STRAY_CASES));
+  end
+  check_counters();
+  if (irq) mkc_tb_error("irq high after every status bit was cleared");
+  expect_reached("protocol_error_write_tag");
 endtask

@@ -1,0 +1,158 @@
+// LOG TEST SETUP
+function automatic void configure_log_test();
+  case (cfg.test)
+    "count_saturation": begin
+      cfg.aw_valid_percent = 100;
+      cfg.w_valid_percent  = 100;
+      cfg.ar_valid_percent = 100;
+      cfg.bready_percent   = 100;
+      cfg.rready_percent   = 100;
+      cfg.cpu_poll_percent = 0;
+      cfg.set_rd_latency(20, 40);
+    end
+    default: ;
+  endcase
+endfunction
+
+// COUNT PRESETS
+// A count is forced for two cycles and then released, so it counts on from the preset value.
+// This task is the only place that names containment registers.
+typedef enum int {
+  PRESET_LOG_OVERFLOW,
+  PRESET_PROTOCOL_COUNTER,
+  PRESET_READ_DATA_COUNTER,
+  PRESET_FIRST_STREAM_COUNT,
+  PRESET_LAST_STREAM_COUNT
+} mkc_tb_preset_e;
+
+logic [31:0] preset_value;
+
+task automatic preset_count(mkc_tb_preset_e target, logic [31:0] value);
+`ifdef MKC_TB_RTL_NAMES
+  preset_value = value;
+  case (target)
+    PRESET_LOG_OVERFLOW:       force u_dut.u_containment.overflow_q = preset_value;
+    PRESET_PROTOCOL_COUNTER:   force u_dut.u_containment.g_counter[ERR_PROTOCOL].counter_q = preset_value;
+    PRESET_READ_DATA_COUNTER:  force u_dut.u_containment.g_counter[ERR_RD_DATA].counter_q = preset_value;
+    PRESET_FIRST_STREAM_COUNT: force u_dut.u_containment.g_stream_count[0].count_q = preset_value[15:0];
+    default: force u_dut.u_containment.g_stream_count[NUM_STREAMS-1].count_q = preset_value[15:0];
+  endcase
+  wait_cycles(2);
+  case (target)
+    PRESET_LOG_OVERFLOW:       release u_dut.u_containment.overflow_q;
+    PRESET_PROTOCOL_COUNTER:   release u_dut.u_containment.g_counter[ERR_PROTOCOL].counter_q;
+    PRESET_READ_DATA_COUNTER:  release u_dut.u_containment.g_counter[ERR_RD_DATA].counter_q;
+    PRESET_FIRST_STREAM_COUNT: release u_dut.u_containment.g_stream_count[0].count_q;
+    default: release u_dut.u_containment.g_stream_count[NUM_STREAMS-1].count_q;
+  endcase
+`else
+  mkc_tb_error($sformatf("%s needs a force on an RTL name, and this build has none",
+                         target.name()));
+`endif
+endtask
+
+// COUNT SATURATION
+// COUNTER[t] is 32 bits and a stream's error count 16 bits, and both saturate. Reaching the top
+// by traffic would take 2^32 or 65,536 events, so each count is preset a little below it.
+// Protocol errors on a tag outside every tracker then count in COUNTER[8] and in the count of
+// stream 0, three of them at the port in one cycle, and reads of the last stream answered with
+// a data error count in COUNTER[4] and in that stream's count. Each count must step up to its
+// top and stay there, in S_ERR_COUNT and in S_STATUS alike.
+localparam longint COUNTER_TOP = 64'hFFFF_FFFF;
+localparam longint STREAM_COUNT_TOP = 64'hFFFF;
+
+function automatic longint saturate(longint value, longint top);
+  return (value > top) ? top : value;
+endfunction
+
+task automatic expect_counts(int kind, int stream, longint counter, longint stream_count,
+                             string what);
+  logic [31:0] value;
+  read_register(int'(REG_COUNTER_BASE) + 4 * kind, value);
+  if (value != counter) begin
+    mkc_tb_error($sformatf("%s: COUNTER[%0d] is 0x%08h, expected 0x%08h", what, kind, value,
+                           counter));
+  end
+  read_register(stream_block(stream) + int'(SREG_ERR_COUNT), value);
+  if (value != stream_count) begin
+    mkc_tb_error($sformatf("%s: S_ERR_COUNT[%0d] is 0x%08h, expected 0x%08h", what, stream, value,
+                           stream_count));
+  end
+  read_register(stream_block(stream) + int'(SREG_STATUS), value);
+  if (value[31:16] != stream_count) begin
+    mkc_tb_error($sformatf("%s: S_STATUS[%0d] count is 0x%04h, expected 0x%04h", what, stream,
+                           value[31:16], stream_count));
+  end
+endtask
+
+// The steps must carry both counts to their tops, or the test shows nothing.
+function automatic void report_saturation(string what, longint counter, longint stream_count);
+  $display("RESULT count_saturation %s counter=0x%08h stream_count=0x%04h", what, counter,
+           stream_count);
+  if (counter != COUNTER_TOP || stream_count != STREAM_COUNT_TOP)
+    mkc_tb_error($sformatf("%s: the steps stop short of saturation", what));
+endfunction
+
+task automatic test_count_saturation();
+  int                stray_tag = 255;
+  int                stream = NUM_STREAMS - 1;
+  longint            counter;
+  longint            stream_count;
+  mkc_tb_home_kind_e kinds[3] = '{HOME_COMPLETION, HOME_GRANT, HOME_READ_DATA};
+  start_up();
+  if (NUM_WR_TRACKERS + NUM_RD_TRACKERS > stray_tag) begin
+    mkc_tb_error("every tag names a tracker in this configuration");
+    return;
+  end
+
+  // protocol errors without a tracker
+  counter      = COUNTER_TOP - 2;
+  stream_count = STREAM_COUNT_TOP - 2;
+  preset_count(PRESET_PROTOCOL_COUNTER, 32'(counter));
+  preset_count(PRESET_FIRST_STREAM_COUNT, 32'(stream_count));
+  expect_counts(ERR_PROTOCOL, 0, counter, stream_count, "protocol errors, after the preset");
+  for (int step = 0; step < 4; step++) begin
+    int             messages = (step == 1) ? 3 : 1;
+    longint         due = edge_count + 4;
+    mkc_tb_home_msg message;
+    for (int index = 0; index < messages; index++) begin
+      message = home.inject_stray(kinds[index], 0, stray_tag, FAB_OK, due);
+      ref_model.expect_record(ERR_PROTOCOL, 0, 0, 0, 0, due, 1);
+    end
+    wait_cycles(30);
+    if (message.port_cycle != due) begin
+      mkc_tb_error($sformatf("step %0d: the home sent in cycle %0d, planned %0d", step,
+                             message.port_cycle, due));
+    end
+    counter      = saturate(counter + messages, COUNTER_TOP);
+    stream_count = saturate(stream_count + messages, STREAM_COUNT_TOP);
+    expect_counts(ERR_PROTOCOL, 0, counter, stream_count, $sformatf(
+                  "protocol errors, step %0d", step));
+  end
+  report_saturation("protocol", counter, stream_count);
+  drain_log();
+  clear_interrupts();
+
+  // read data errors of the last stream
+  counter      = COUNTER_TOP - 1;
+  stream_count = STREAM_COUNT_TOP - 1;
+  preset_count(PRESET_READ_DATA_COUNTER, 32'(counter));
+  preset_count(PRESET_LAST_STREAM_COUNT, 32'(stream_count));
+  expect_counts(ERR_RD_DATA, stream, counter, stream_count, "read errors, after the preset");
+  for (int step = 0; step < 3; step++) begin
+    longint          line = fresh_line();
+    mkc_tb_home_plan plan = fabric_plan(line, 0);
+    mkc_tb_burst     burst = traffic.make_full_read(stream, line, 1, 4, 0);
+    plan.row_status = '{FAB_DATA_ERR, FAB_DATA_ERR};
+    traffic.ar_queue.push_back(burst);
+    wait_quiet();
+    if (!burst.ops[0].rerror) mkc_tb_error($sformatf("read step %0d was not answered SLVERR", step));
+    counter      = saturate(counter + 1, COUNTER_TOP);
+    stream_count = saturate(stream_count + 1, STREAM_COUNT_TOP);
+    expect_counts(ERR_RD_DATA, stream, counter, stream_count, $sformatf("read errors, step %0d",
+                                                                       step));
+  end
+  report_saturation("read_data", counter, stream_count);
+  drain_log();
+  clear_interrupts();
+endtask

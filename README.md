@@ -179,9 +179,17 @@ the read timeout deadlines. That arm is now taken one cycle late.
 ## Known issues
 
 Every failing test, missed target and part not yet run, a line and a reason each. Failing
-runs listed in `dv/known_failures.list` are reported as XFAIL and do not fail `make test`; the
-list is empty. No known issue corrupts data or hangs the bridge while the home keeps its
+runs listed in `dv/known_failures.list` are reported as XFAIL and do not fail `make test`. No
+known issue corrupts data or hangs the bridge while the home keeps its
 obligations in *Mackerel-IOCU interface*.
+
+Failing tests:
+
+- `top_w_ahead_of_aw_default` and `top_w_ahead_of_aw_small` (known failures). Every write
+  commits its own data, but W data never completes in the cycle its tag is allocated, so the
+  test's own check on that point fails. Line assembly merges the W beats of an op only after
+  the write splitter has issued it with its tag (*Mackerel-IOCU design*, section "Line assembly
+  and the write buffer"), so the point may not be reachable at all.
 
 Missed targets:
 
@@ -216,15 +224,20 @@ Not run or not proved:
 - The two waived mutants (m013, m024) are argued in `dv/mutants/waivers.tsv`, not proved
   equivalent: an eqy run at the default size did not finish.
 
-Reachable code that no test hits (from `make coverage`):
+Reachable code that no test hit when `make coverage` last ran, each now the aim of a directed
+test that counts its hits in the bound checkers and fails without one:
 
 - A new operation's hazard lookup in the cycle a read that is the tail of its line leaves
-  (`mkc_oe_hazard_cam`).
+  (`mkc_oe_hazard_cam`), hit by `top_read_leave_lookup_*`.
 - A write line whose W data is complete in the cycle its tracker is allocated
-  (`mkc_wt_line`).
-- A fabric protocol error that names an in-range write tag (`mkc_containment`).
-- Saturation of the 32-bit `COUNTER` and the 16-bit stream error count, which need 2^32 and
-  65,536 events.
+  (`mkc_wt_line`), not hit by `top_w_ahead_of_aw_*` (see the failing tests above).
+- A fabric protocol error that names an in-range write tag (`mkc_containment`), hit by
+  `top_fabric_unexpected_write_tag_*`.
+- Saturation of the 32-bit `COUNTER` and the 16-bit stream error count, which would need 2^32
+  and 65,536 events. `top_count_saturation_*` presets both counts a few events below their
+  tops through a force on the RTL register, as the log overflow test does.
+
+The coverage figures above were measured before these tests were added.
 
 Weaknesses found by reasoning or by a probe, not by a failing test:
 
