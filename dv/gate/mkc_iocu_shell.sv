@@ -180,11 +180,4 @@ module mkc_iocu
     .irq                 (irq)
   );
 
-  // RTL NAMES
-  // The log overflow test forces this RTL register, which has no name in the netlist. The
-  // stand-in keeps the testbench elaborating, and that test is not run against the netlist.
-  if (1) begin : u_containment
-    logic [COUNTER_W-1:0] overflow_q;
-  end
-
 endmodule

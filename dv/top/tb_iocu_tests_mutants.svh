@@ -211,6 +211,7 @@ endtask
 localparam logic [31:0] OVERFLOW_PRESET = 32'hFFFF_FFF0;
 
 task automatic test_log_overflow_saturate();
+`ifdef MKC_TB_RTL_NAMES
   logic [31:0] value;
   bit          slverr;
   longint      counted = 0;
@@ -250,4 +251,7 @@ task automatic test_log_overflow_saturate();
   if (longint'(value) != expected) begin
     mkc_tb_error($sformatf("LOG_OVERFLOW 0x%08h, expected 0x%08h", value, expected));
   end
+`else
+  mkc_tb_error("log_overflow_saturate needs a force on an RTL name, and this build has none");
+`endif
 endtask

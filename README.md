@@ -220,7 +220,8 @@ Not run or not proved:
 - The gate-level checks run on the netlist of the small configuration (97,307 cells). The
   default netlist (about 519,000 cells) would need about 13 GB to verilate, which this machine
   cannot spare beside a layout. The bound checkers and the tests that reach into RTL names
-  (RAM injection, the log overflow test) are left out of the gate-level build.
+  (RAM injection, the count presets and the reach counts of directed tests) are left out of
+  the gate-level build.
 - The two waived mutants (m013, m024) are argued in `dv/mutants/waivers.tsv`, not proved
   equivalent: an eqy run at the default size did not finish.
 
