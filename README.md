@@ -238,6 +238,11 @@ test that counts its hits in the bound checkers and fails without one:
   and 65,536 events. `top_count_saturation_*` presets both counts a few events below their
   tops through a force on the RTL register, as the log overflow test does.
 
+Two untagged read ops of one burst arriving before the burst is picked for R were reached by
+no test, and a fault in that count (mutant m035) survived every random top-level run tried.
+`top_untagged_read_lines_*` now reaches it, and its small run catches m035 even with the read
+burst table's own assertion on that count removed.
+
 The coverage figures above were measured before these tests were added.
 
 Weaknesses found by reasoning or by a probe, not by a failing test:
@@ -250,9 +255,6 @@ Weaknesses found by reasoning or by a probe, not by a failing test:
 - The reference model cannot see when an unsent tracker became ready, so it accepts a wide
   window for unsent timeouts and their counters (for example 4 to 42 write timeouts in
   `top_rand_errors_late_mixed`).
-- No test has two untagged read ops of one burst arriving before the burst is picked for R. A
-  fault in that count survived every random top-level run tried; the read burst table's bound
-  checker would flag it, but no stimulus reaches it.
 - The containment unit takes about 123,000 cells, mostly the tracker-address multiplexer
   behind each error source that lets log records capture their line address at the event,
   and the fabric port about 60,000 with its ready-order queues. Both are larger than their
