@@ -1,4 +1,3 @@
-`include "tb_iocu_tests_review.svh"
 `include "tb_iocu_tests_fabric.svh"
 `include "tb_iocu_tests_ordering.svh"
 `include "tb_iocu_tests_log.svh"
@@ -6,7 +5,6 @@
 // TEST SETUP
 // Test defaults are set before the plusargs are read, so a run line can still override them.
 function automatic void configure_test();
-  configure_review_test();
   configure_fabric_test();
   configure_ordering_test();
   configure_log_test();
@@ -73,7 +71,8 @@ function automatic void configure_test();
       cfg.write_line_limit = (NUM_WR_TRACKERS / 2 > 4) ? NUM_WR_TRACKERS / 2 : 4;
     end
     "rand_errors", "retry_older", "fail_after_completed", "timeout_race", "reenable_reads",
-    "drain_reenable", "relaxed_fence", "wbuf_ded", "unsplit_at_failure": configure_error_test();
+    "drain_reenable", "relaxed_fence", "wbuf_ded", "unsplit_at_failure",
+    "split_abort_flag": configure_error_test();
     "rbuf_errors", "axi_bursts", "axi_limits", "regs_walk", "log_full", "int_clear_race",
     "w_ahead_of_aw", "untagged_read_lines": configure_axi_test();
     default: ;
@@ -180,6 +179,109 @@ function automatic void start_random(int bursts);
   traffic.pattern = TRAFFIC_RANDOM;
   traffic.write_target += bursts - bursts * cfg.read_percent / 100;
   traffic.read_target += bursts * cfg.read_percent / 100;
+endfunction
+
+// DIRECTED TEST HELPERS
+function automatic mkc_tb_home_plan plan_home_line(longint line, int kind, int status,
+                                                   int latency, bit hold, bit drop);
+  mkc_tb_home_plan plan = new();
+  plan.kind    = kind;
+  plan.status  = status;
+  plan.latency = latency;
+  plan.hold    = hold;
+  plan.drop    = drop;
+  home.plan_line(line, plan);
+  return plan;
+endfunction
+
+// The first line at or after start that hashes to the slice.
+function automatic longint line_on_slice(longint start, int slice);
+  longint line = start;
+  while (mkc_tb_slice(line, NUM_SLICES) != slice) line++;
+  return line;
+endfunction
+
+// Same data with random sparse strobes.
+function automatic mkc_tb_burst make_sparse_write(int stream, longint line, int id);
+  mkc_tb_burst burst = traffic.make_full_write(stream, line, 1, id, 0);
+  foreach (burst.wstrb[beat]) begin
+    beat_strb_t sparse;
+    for (int word = 0; word < LINE_BYTES / 32; word++) sparse[word*32+:32] = $urandom();
+    burst.wstrb[beat] = burst.wstrb[beat] & sparse;
+  end
+  burst.split(cfg.row_bytes, traffic.next_op_uid);
+  burst.merge_write_data(cfg.row_bytes);
+  return burst;
+endfunction
+
+// A stimulus step that does not come in time fails the test rather than hanging it.
+task automatic wait_accepted(mkc_tb_burst burst, string what);
+  int waited = 0;
+  while (burst.addr_cycle < 0) begin
+    if (waited++ > 4000) begin
+      mkc_tb_error($sformatf("%s not accepted after %0d cycles", what, waited));
+      return;
+    end
+    wait_cycles(1);
+  end
+endtask
+
+task automatic wait_w_done(mkc_tb_burst burst, string what);
+  int waited = 0;
+  while (burst.wlast_cycle < 0) begin
+    if (waited++ > 4000) begin
+      mkc_tb_error($sformatf("%s: W data not taken after %0d cycles", what, waited));
+      return;
+    end
+    wait_cycles(1);
+  end
+endtask
+
+task automatic wait_request(mkc_tb_line_op op, string what);
+  int waited = 0;
+  while (op.req_cycle < 0) begin
+    if (waited++ > 4000) begin
+      mkc_tb_error($sformatf("%s: no fabric request after %0d cycles", what, waited));
+      return;
+    end
+    wait_cycles(1);
+  end
+endtask
+
+task automatic wait_ack(mkc_tb_line_op op, string what);
+  int waited = 0;
+  while (op.ack_cycle < 0) begin
+    if (waited++ > 4000) begin
+      mkc_tb_error($sformatf("%s: no acknowledge after %0d cycles", what, waited));
+      return;
+    end
+    wait_cycles(1);
+  end
+endtask
+
+task automatic wait_data_in(longint line, string what);
+  int waited = 0;
+  while (!home.data_in(
+      line
+  )) begin
+    if (waited++ > 4000) begin
+      mkc_tb_error($sformatf("%s: write data not at the home after %0d cycles", what, waited));
+      return;
+    end
+    wait_cycles(1);
+  end
+endtask
+
+task automatic release_held_line(longint line, int status, longint due, string what);
+  if (!home.release_line(line, status, due)) begin
+    mkc_tb_error($sformatf("%s: the home holds nothing on line 0x%0h", what, line));
+  end
+endtask
+
+function automatic void make_flag(mkc_tb_burst flag, mkc_tb_burst data);
+  flag.is_flag = 1;
+  foreach (data.ops[position]) flag.flag_deps.push_back(data.ops[position]);
+  observer.add_flag_line(flag.ops[0].line_addr);
 endfunction
 
 // RANDOM TRAFFIC
@@ -580,5 +682,4 @@ task automatic test_alloc_retire_race();
 endtask
 
 `include "tb_iocu_tests_errors.svh"
-`include "tb_iocu_tests_mutants.svh"
 `include "tb_iocu_tests_axi.svh"

@@ -975,11 +975,11 @@ task automatic test_w_ahead_of_aw();
     mkc_tb_burst early[$];
     for (int index = 0; index < NUM_WR_TRACKERS; index++) begin
       longint line = fresh_line();
-      void'(review_plan(line, 1, FAB_OK, -1, 1, 0));
+      void'(plan_home_line(line, 1, FAB_OK, -1, 1, 0));
       held.push_back(line);
       traffic.aw_queue.push_back(traffic.make_full_write(index % NUM_STREAMS, line, 1, 5, 1));
     end
-    foreach (held[index]) review_wait_data_in(held[index], "held write");
+    foreach (held[index]) wait_data_in(held[index], "held write");
 
     for (int index = 0; index < 8; index++) begin
       longint      line = (index % 4 == 3) ? held[index] : fresh_line();
@@ -997,7 +997,7 @@ task automatic test_w_ahead_of_aw();
     end
 
     foreach (held[index]) begin
-      review_release(held[index], FAB_OK, edge_count + 2, "held write");
+      release_held_line(held[index], FAB_OK, edge_count + 2, "held write");
       wait_cycles(mkc_tb_range(1, 12));
     end
     wait_quiet();
@@ -1021,14 +1021,14 @@ task automatic untagged_behind(int stream, int id, bit contain, string what);
   longint      spread = fresh_line() + 4;
   mkc_tb_burst older = traffic.make_full_read(0, line, 1, id, 1);
   mkc_tb_burst followers[$];
-  void'(review_plan(line, 0, FAB_OK, -1, 1, 0));
+  void'(plan_home_line(line, 0, FAB_OK, -1, 1, 0));
   traffic.ar_queue.push_back(older);
-  review_wait_request(older.ops[0], what);
+  wait_request(older.ops[0], what);
 
   if (contain) begin
     longint failing = fresh_line();
     bit     reached;
-    void'(review_plan(failing, 1, FAB_DATA_ERR, -1, 0, 0));
+    void'(plan_home_line(failing, 1, FAB_DATA_ERR, -1, 0, 0));
     traffic.aw_queue.push_back(traffic.make_full_write(stream, failing, 1, 3, 0));
     wait_stream_state(stream, STREAM_CONTAINED, 0, 200, reached);
     if (!reached) mkc_tb_error($sformatf("%s: stream %0d was not contained", what, stream));
@@ -1041,14 +1041,14 @@ task automatic untagged_behind(int stream, int id, bit contain, string what);
   followers.push_back(traffic.make_shaped(0, stream, id, (spread << OFFSET_W) + 8, 3, 3,
                                           AXI_FIXED, 0, 0));
   foreach (followers[index]) traffic.ar_queue.push_back(followers[index]);
-  foreach (followers[index]) review_wait_accepted(followers[index], what);
+  foreach (followers[index]) wait_accepted(followers[index], what);
   wait_cycles(40);
   foreach (followers[index]) begin
     if (followers[index].r_beats_done != 0)
       mkc_tb_error($sformatf("%s: %s answered ahead of the older burst of its ID", what,
                              followers[index].describe()));
   end
-  review_release(line, FAB_OK, edge_count + 2, what);
+  release_held_line(line, FAB_OK, edge_count + 2, what);
   wait_quiet();
   foreach (followers[index]) begin
     if (!followers[index].responded)

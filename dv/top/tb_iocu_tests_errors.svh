@@ -25,6 +25,10 @@ function automatic void configure_error_test();
       cfg.credit_grant_min = 150;
       cfg.credit_grant_max = 180;
     end
+    "split_abort_flag": begin
+      cfg.cpu_poll_percent = 100;
+      cfg.set_wr_latency(200, 240);
+    end
     default: ;
   endcase
 endfunction
@@ -1162,4 +1166,453 @@ task automatic test_unsplit_at_failure();
     traffic.aw_queue.push_back(traffic.make_full_write(stream, fresh_line(), 1, 72, 0));
     wait_quiet();
   end
+endtask
+
+// SECOND FAILURE IN A STREAM
+// W0, W1 (relaxed) and W2 of one stream hold their completions. W2 fails, W0 fails a cycle later
+// and W1 completes OK a cycle after that, so W1 may commit only by F+2 of W0's failure.
+task automatic test_second_failure();
+  start_up();
+  for (int round = 0; round < 2; round++) begin
+    mkc_tb_burst writes[3];
+    longint      lines[3];
+    longint      due;
+    for (int index = 0; index < 3; index++) begin
+      lines[index] = traffic.data_line(0) + round * 8 + index;
+      void'(plan_home_line(lines[index], 1, FAB_OK, -1, 1, 0));
+      writes[index] = traffic.make_full_write(0, lines[index], 1, index + 1, index == 1);
+      traffic.aw_queue.push_back(writes[index]);
+    end
+    for (int index = 0; index < 3; index++)
+    wait_data_in(lines[index], $sformatf("W%0d", index));
+    wait_cycles(round * 3);
+    due = edge_count + 6;
+    release_held_line(lines[2], FAB_DATA_ERR, due, "W2");
+    release_held_line(lines[0], (round == 0) ? FAB_NONDATA_ERR : FAB_DATA_ERR, due + 1, "W0");
+    release_held_line(lines[1], FAB_OK, due + 2, "W1");
+    wait_quiet();
+    if (writes[0].ops[0].cmp_cycle != writes[2].ops[0].cmp_cycle + 1 ||
+        writes[1].ops[0].cmp_cycle != writes[0].ops[0].cmp_cycle + 1) begin
+      mkc_tb_error($sformatf(
+                   "completions at the port in cycles %0d, %0d, %0d, not one cycle apart from W2",
+                   writes[0].ops[0].cmp_cycle,
+                   writes[1].ops[0].cmp_cycle,
+                   writes[2].ops[0].cmp_cycle
+                   ));
+    end
+    mkc_tb_note($sformatf(
+                "round %0d: W0 fails in %0d, W1 acknowledged in %0d with commit %0d",
+                round,
+                writes[0].ops[0].cmp_cycle,
+                writes[1].ops[0].ack_cycle,
+                writes[1].ops[0].committed
+                ));
+    stream_command(0, 2);
+    wait_cycles(20);
+  end
+endtask
+
+// TIMED-OUT LINE AHEAD OF A QUEUED OPERATION
+// The home drops the answer to the first operation on the line, so its tracker times out and
+// never leaves. The next operation on the line, of another stream, must still get exactly one
+// response. The queued one may also time out, so either outcome is allowed for it.
+task automatic test_timeout_behind_write();
+  mkc_tb_burst first;
+  mkc_tb_burst queued;
+  longint      line = traffic.data_line(1) + 3;
+  start_up();
+  set_timeout(1, 1);
+  set_timeout(2, 1);
+  void'(plan_home_line(line, 1, -1, -1, 0, 1));
+  first = traffic.make_full_write(1, line, 1, 1, 0);
+  traffic.aw_queue.push_back(first);
+  wait_request(first.ops[0], "write W0");
+  queued = traffic.make_full_read(2, line, 1, 2, 0);
+  traffic.ar_queue.push_back(queued);
+  wait_accepted(queued, "read R");
+  queued.ops[0].timeout_possible = 1;
+  queued.ops[0].may_error        = 1;
+  wait_quiet();
+  mkc_tb_note(
+      $sformatf(
+      "read R answered in cycle %0d, request %0d", queued.resp_cycle, queued.ops[0].req_cycle));
+endtask
+
+task automatic test_timeout_behind_read();
+  mkc_tb_burst first;
+  mkc_tb_burst queued;
+  longint      line = traffic.data_line(1) + 5;
+  start_up();
+  set_timeout(1, 1);
+  set_timeout(2, 1);
+  write_late_mode(2, 1);
+  void'(plan_home_line(line, 0, -1, -1, 0, 1));
+  first = traffic.make_full_read(1, line, 1, 1, 0);
+  traffic.ar_queue.push_back(first);
+  wait_request(first.ops[0], "read R0");
+  queued = traffic.make_full_write(2, line, 1, 2, 0);
+  traffic.aw_queue.push_back(queued);
+  wait_accepted(queued, "write W");
+  queued.ops[0].timeout_possible = 1;
+  queued.ops[0].may_drop         = 1;
+  wait_quiet();
+  mkc_tb_note(
+      $sformatf(
+      "write W answered in cycle %0d, request %0d", queued.resp_cycle, queued.ops[0].req_cycle));
+endtask
+
+// RE-ENABLE AND A DROPPED WRITE IN THE FENCE
+// Write D of stream 0 waits on line L behind a read of stream 1 whose data never comes. An
+// older write of stream 0 fails, D is dropped, stream 0 is re-enabled at once, and a new strict
+// read of stream 0 on another line must complete.
+task automatic test_reenable_fence();
+  mkc_tb_burst slow_read;
+  mkc_tb_burst older;
+  mkc_tb_burst dropped;
+  mkc_tb_burst fenced;
+  longint      line_shared = traffic.data_line(1) + 7;
+  longint      line_older  = traffic.data_line(0) + 1;
+  longint      failure_cycle;
+  int          slow_latency = 0;
+  start_up();
+  // +slow_read=N answers the read after N cycles instead of never, to see what the fence waits on
+  void'($value$plusargs("slow_read=%d", slow_latency));
+  set_timeout(1, (slow_latency > 0) ? 0 : 1);
+  void'(plan_home_line(
+      line_shared, 0, -1, (slow_latency > 0) ? slow_latency : -1, 0, slow_latency == 0
+  ));
+  slow_read = traffic.make_full_read(1, line_shared, 1, 1, 0);
+  traffic.ar_queue.push_back(slow_read);
+  wait_request(slow_read.ops[0], "read of stream 1");
+
+  void'(plan_home_line(line_older, 1, -1, -1, 1, 0));
+  older = traffic.make_full_write(0, line_older, 1, 2, 0);
+  traffic.aw_queue.push_back(older);
+  wait_data_in(line_older, "older write");
+  dropped = traffic.make_full_write(0, line_shared, 1, 3, 0);
+  traffic.aw_queue.push_back(dropped);
+  wait_w_done(dropped, "write D");
+  wait_cycles(10);
+
+  release_held_line(line_older, FAB_DATA_ERR, edge_count + 2, "older write");
+  wait_ack(older.ops[0], "older write");
+  failure_cycle = older.ops[0].cmp_cycle;
+  stream_command(0, 2);
+  while (edge_count < failure_cycle + 24) wait_cycles(1);
+
+  fenced = traffic.make_full_read(0, traffic.data_line(0) + 9, 1, 4, 0);
+  traffic.ar_queue.push_back(fenced);
+  wait_quiet();
+  if (dropped.ops[0].req_cycle >= 0)
+    mkc_tb_error("write D reached the fabric after its stream failed");
+  // D is dropped before the AR, so it holds no fence and the read goes at home latency. A
+  // timeout of stream 0 (64 ticks) must not be what lets it out.
+  if (fenced.resp_cycle < 0 || fenced.resp_cycle > fenced.addr_cycle + 400) begin
+    mkc_tb_error($sformatf(
+                 "strict read accepted in cycle %0d answered in cycle %0d, more than 400 cycles later",
+                 fenced.addr_cycle,
+                 fenced.resp_cycle
+                 ));
+  end
+  mkc_tb_note($sformatf(
+              "failure %0d, strict read accepted %0d and answered %0d",
+              failure_cycle,
+              fenced.addr_cycle,
+              fenced.resp_cycle
+              ));
+endtask
+
+// FAILURE WHILE A BURST AND ITS FLAG ARE SPLIT
+// A 48-line data burst and its flag burst of stream 0 follow a write that fails while most of the
+// data lines wait for trackers. The stream is re-enabled at once; the flag must never become
+// visible, then a fresh data and flag pair must.
+task automatic test_split_abort_flag();
+  mkc_tb_burst older;
+  mkc_tb_burst data_burst;
+  mkc_tb_burst flag_burst;
+  longint      line_older = traffic.data_line(0) + 200;
+  int          sent = 0;
+  start_up();
+  void'(plan_home_line(line_older, 1, -1, -1, 1, 0));
+  older      = traffic.make_full_write(0, line_older, 1, 1, 0);
+  data_burst = traffic.make_full_write(0, traffic.data_line(0), 48, 2, 0);
+  flag_burst = traffic.make_full_write(0, traffic.flag_line(0), 1, 3, 0);
+  make_flag(flag_burst, data_burst);
+  traffic.aw_queue.push_back(older);
+  traffic.aw_queue.push_back(data_burst);
+  traffic.aw_queue.push_back(flag_burst);
+  wait_data_in(line_older, "older write");
+  wait_request(data_burst.ops[4], "data line 4");
+  foreach (data_burst.ops[position]) if (data_burst.ops[position].req_cycle >= 0) sent++;
+  if (sent >= data_burst.ops.size() - 4) begin
+    mkc_tb_error($sformatf(
+                 "%0d of %0d data lines already sent at the failure", sent, data_burst.ops.size()));
+  end
+  release_held_line(line_older, FAB_NONDATA_ERR, edge_count + 2, "older write");
+  wait_ack(older.ops[0], "older write");
+  stream_command(0, 2);
+  wait_quiet();
+  if (flag_burst.ops[0].req_cycle >= 0)
+    mkc_tb_error("the flag reached the fabric after the failure");
+  mkc_tb_note($sformatf(
+              "failure in cycle %0d with %0d of %0d data lines sent",
+              older.ops[0].cmp_cycle,
+              sent,
+              data_burst.ops.size()
+              ));
+
+  data_burst = traffic.make_full_write(0, traffic.data_line(0) + 64, 4, 2, 0);
+  flag_burst = traffic.make_full_write(0, traffic.flag_line(0), 1, 3, 0);
+  make_flag(flag_burst, data_burst);
+  traffic.aw_queue.push_back(data_burst);
+  traffic.aw_queue.push_back(flag_burst);
+  wait_quiet();
+  if (!flag_burst.ops[0].committed) mkc_tb_error("the flag after the re-enable did not commit");
+endtask
+
+// THREE-DEEP CHAIN WITH THE MIDDLE STREAM CONTAINED
+// T1 (stream 1) holds line L, T2 (stream 2) and T3 (stream 3) queue behind it. Stream 2 fails
+// and T2 is dropped; T3 must still wait for T1's acknowledge. In the second round T3 is a read.
+task automatic test_chain_contained();
+  start_up();
+  for (int round = 0; round < 2; round++) begin
+    mkc_tb_burst older;
+    mkc_tb_burst first;
+    mkc_tb_burst middle;
+    mkc_tb_burst last;
+    longint      line       = traffic.data_line(1) + 32 + round;
+    longint      line_older = traffic.data_line(2) + 40 + round;
+    void'(plan_home_line(line_older, 1, -1, -1, 1, 0));
+    void'(plan_home_line(line, 1, FAB_OK, 300, 0, 0));
+    older = traffic.make_full_write(2, line_older, 1, 1, 0);
+    traffic.aw_queue.push_back(older);
+    wait_data_in(line_older, "older write of stream 2");
+    first = traffic.make_full_write(1, line, 1, 2, 0);
+    traffic.aw_queue.push_back(first);
+    wait_request(first.ops[0], "T1");
+    middle = traffic.make_full_write(2, line, 1, 3, 0);
+    traffic.aw_queue.push_back(middle);
+    wait_w_done(middle, "T2");
+    if (round == 0) begin
+      last = traffic.make_full_write(3, line, 1, 4, 0);
+      traffic.aw_queue.push_back(last);
+      wait_w_done(last, "T3");
+    end else begin
+      last = traffic.make_full_read(3, line, 1, 4, 0);
+      traffic.ar_queue.push_back(last);
+      wait_accepted(last, "T3");
+    end
+    wait_cycles(8);
+    release_held_line(line_older, FAB_DATA_ERR, edge_count + 2, "older write of stream 2");
+    wait_quiet();
+    if (first.ops[0].cmp_cycle < older.ops[0].cmp_cycle + 20) begin
+      mkc_tb_error($sformatf(
+                   "T1 completed in cycle %0d, too close to the failure in %0d",
+                   first.ops[0].cmp_cycle,
+                   older.ops[0].cmp_cycle
+                   ));
+    end
+    if (last.ops[0].req_cycle >= 0 && last.ops[0].req_cycle < first.ops[0].ack_cycle) begin
+      mkc_tb_error($sformatf(
+                   "T3 requested in cycle %0d, before T1's acknowledge in %0d",
+                   last.ops[0].req_cycle,
+                   first.ops[0].ack_cycle
+                   ));
+    end
+    mkc_tb_note($sformatf(
+                "round %0d: failure %0d, T1 acknowledge %0d, T2 request %0d, T3 request %0d",
+                round,
+                older.ops[0].cmp_cycle,
+                first.ops[0].ack_cycle,
+                middle.ops[0].req_cycle,
+                last.ops[0].req_cycle
+                ));
+    stream_command(2, 2);
+    wait_cycles(8);
+  end
+endtask
+
+// DROPPED WRITE WITH W LAGGING AW
+// Every write tracker but one is busy when write D of stream 0 arrives with its W data 250 cycles
+// behind its AW. An older write of stream 0 fails and D is dropped before its data comes. Partial
+// writes of stream 1 wait for a tracker; D's late data must land in none of them.
+task automatic test_drop_w_lag();
+  mkc_tb_burst older;
+  mkc_tb_burst dropped;
+  mkc_tb_burst fillers[$];
+  mkc_tb_burst partials[$];
+  longint      line_older = traffic.data_line(0) + 300;
+  int          filler_count = NUM_WR_TRACKERS - 2;
+  start_up();
+  for (int round = 0; round < 2; round++) begin
+    fillers.delete();
+    partials.delete();
+    if (round == 1) write_late_mode(0, 1);
+    void'(plan_home_line(line_older + round, 1, -1, -1, 1, 0));
+    older = traffic.make_full_write(0, line_older + round, 1, 1, 0);
+    traffic.aw_queue.push_back(older);
+    wait_data_in(line_older + round, "older write");
+    for (int index = 0; index < filler_count; index++) begin
+      longint line = traffic.data_line(1) + round * 256 + index;
+      void'(plan_home_line(line, 1, FAB_OK, 600, 0, 0));
+      fillers.push_back(traffic.make_full_write(1, line, 1, 2, 0));
+      traffic.aw_queue.push_back(fillers[index]);
+    end
+    wait_request(fillers[filler_count-1].ops[0], "last filler");
+    dropped = traffic.make_full_write(0, traffic.data_line(0) + 320 + round, 1, 3, 0);
+    dropped.w_lag = 250;
+    traffic.aw_queue.push_back(dropped);
+    wait_accepted(dropped, "write D");
+    for (int index = 0; index < 4; index++) begin
+      partials.push_back(make_sparse_write(1, traffic.data_line(2) + round * 16 + index, 4));
+      traffic.aw_queue.push_back(partials[index]);
+    end
+    wait_cycles(10);
+    release_held_line(line_older + round, FAB_DATA_ERR, edge_count + 2, "older write");
+    wait_quiet();
+    if (dropped.ops[0].req_cycle >= 0)
+      mkc_tb_error("write D reached the fabric after its stream failed");
+    if (dropped.wlast_cycle < older.ops[0].cmp_cycle + 100) begin
+      mkc_tb_error($sformatf(
+                   "write D's WLAST in cycle %0d, not well after the failure in %0d",
+                   dropped.wlast_cycle,
+                   older.ops[0].cmp_cycle
+                   ));
+    end
+    mkc_tb_note($sformatf(
+                "round %0d: failure %0d, D WLAST %0d, D B %0d, first partial request %0d",
+                round,
+                older.ops[0].cmp_cycle,
+                dropped.wlast_cycle,
+                dropped.resp_cycle,
+                partials[0].ops[0].req_cycle
+                ));
+    stream_command(0, 2);
+    wait_cycles(8);
+  end
+endtask
+
+// STREAM IDLE BIT
+// S_STATUS idle is read at random while half of the streams carry traffic. An unused stream
+// must always read idle. A used stream must read busy while it has had an open burst or a
+// fabric tag for the last 6 cycles, which covers the 4-cycle delay of the bit. The second
+// phase makes reads time out, so tags wait for late data after their R beats have gone.
+int idle_tag_stream[int];
+longint idle_tag_cycle[int];
+int idle_checks_busy;
+
+function automatic void note_tag_streams();
+  foreach (ref_model.tag_op[tag]) begin
+    if (!ref_model.requests.exists(tag)) continue;
+    idle_tag_stream[tag] = ref_model.tag_op[tag].stream;
+    idle_tag_cycle[tag]  = ref_model.requests[tag].cycle;
+  end
+endfunction
+
+function automatic string open_work(int stream, longint latest);
+  foreach (ref_model.b_queue[id]) begin
+    foreach (ref_model.b_queue[id][position]) begin
+      mkc_tb_burst burst = ref_model.b_queue[id][position];
+      if (burst.stream == stream && burst.addr_cycle >= 0 && burst.addr_cycle <= latest)
+        return burst.describe();
+    end
+  end
+  foreach (ref_model.r_queue[id]) begin
+    foreach (ref_model.r_queue[id][position]) begin
+      mkc_tb_burst burst = ref_model.r_queue[id][position];
+      if (burst.stream == stream && burst.addr_cycle >= 0 && burst.addr_cycle <= latest)
+        return burst.describe();
+    end
+  end
+  foreach (ref_model.requests[tag]) begin
+    mkc_tb_request request = ref_model.requests[tag];
+    if (!idle_tag_stream.exists(tag) || idle_tag_cycle[tag] != request.cycle) continue;
+    if (idle_tag_stream[tag] == stream && request.cycle <= latest) begin
+      return $sformatf(
+          "fabric tag %0d of line 0x%0h, requested in cycle %0d",
+          tag,
+          request.line_addr,
+          request.cycle
+      );
+    end
+  end
+  return "";
+endfunction
+
+task automatic check_idle_bit(int stream, int used);
+  logic [31:0] value;
+  logic [31:0] rdata;
+  bit          slverr;
+  longint      access_cycle;
+  string       work;
+  apb_access(0, int'(REG_STREAM_BASE) + stream * STREAM_STRIDE + int'(SREG_STATUS), '0, 4'h0, rdata,
+             slverr, access_cycle);
+  value = rdata;
+  if (slverr) mkc_tb_error($sformatf("read of S_STATUS[%0d] got PSLVERR", stream));
+  if (stream >= used) begin
+    if (!value[4])
+      mkc_tb_error($sformatf("unused stream %0d reads busy in cycle %0d", stream, access_cycle));
+    return;
+  end
+  if (!value[4]) begin
+    idle_checks_busy++;
+    return;
+  end
+  wait_cycles(1);
+  work = open_work(stream, access_cycle - 6);
+  if (work != "") begin
+    mkc_tb_error($sformatf("stream %0d reads idle in cycle %0d with %s", stream, access_cycle, work
+                 ));
+  end
+endtask
+
+task automatic poll_idle_bits(int used);
+  while (!traffic.done() || !ref_model.quiet() || !home.idle()) begin
+    check_idle_bit($urandom_range(NUM_STREAMS - 1), used);
+    wait_cycles(mkc_tb_range(0, 12));
+  end
+endtask
+
+task automatic test_stream_idle();
+  int used = (NUM_STREAMS > 1) ? NUM_STREAMS / 2 : 1;
+  bit slverr;
+  longint access_cycle;
+  start_up();
+  fork
+    forever begin
+      @(posedge clk);
+      note_tag_streams();
+    end
+  join_none
+  traffic.use_streams(used);
+  for (int stream = 0; stream < used; stream++) write_late_mode(stream, stream % 2);
+
+  // early and late B with writes still at the home
+  cfg.set_wr_latency(60, 200);
+  start_random(cfg.num_bursts / 2);
+  poll_idle_bits(used);
+  wait_quiet();
+
+  // read timeouts with the data held back past them
+  for (int stream = 0; stream < used; stream++) begin
+    apb_write(int'(REG_STREAM_BASE) + stream * STREAM_STRIDE + int'(SREG_TIMEOUT), 32'd1, 4'hF,
+              slverr, access_cycle);
+    ref_model.note_timeout(stream, 1, access_cycle);
+  end
+  cfg.read_percent  = 100;
+  cfg.late_permille = 150;
+  cfg.late_cycles   = 1500;
+  start_random(cfg.num_bursts / 4);
+  poll_idle_bits(used);
+  wait_quiet();
+
+  wait_cycles(8);
+  for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+    logic [31:0] value;
+    apb_read(int'(REG_STREAM_BASE) + stream * STREAM_STRIDE + int'(SREG_STATUS), value, slverr);
+    if (!value[4])
+      mkc_tb_error($sformatf("stream %0d reads busy after the traffic has drained", stream));
+  end
+  mkc_tb_note($sformatf("%0d busy reads of used streams", idle_checks_busy));
+  if (idle_checks_busy == 0) mkc_tb_error("no used stream ever read busy");
 endtask

@@ -18,6 +18,19 @@ function automatic void configure_fabric_test();
       cfg.set_wr_latency(20, 40);
       cfg.set_rd_latency(20, 40);
     end
+    "tag_reuse_ack": begin
+      cfg.aw_valid_percent    = 100;
+      cfg.w_valid_percent     = 100;
+      cfg.ack_delay_max       = 0;
+      cfg.ack_order_per_slice = 1;
+      cfg.ack_slice_delay[0]  = 40;
+      cfg.grant_delay_min     = 1;
+      cfg.grant_delay_max     = 1;
+      cfg.set_wr_latency(6, 12);
+    end
+    "retry_timing": begin
+      cfg.retry_permille = 150;
+    end
     "fabric_credit_starve": begin
       cfg.tx_credits   = 4;
       cfg.num_bursts   = 240;
@@ -144,7 +157,7 @@ task automatic test_fabric_status();
       string           what = $sformatf("write shape %0d status %0d", shape, status);
       plan.status = status;
       write_late_mode(stream, (shape + index) % 2);
-      if (shape % 2 == 1) burst = review_partial_write(stream, line, 1 + index % 3);
+      if (shape % 2 == 1) burst = make_sparse_write(stream, line, 1 + index % 3);
       else burst = traffic.make_full_write(stream, line, 1, 1 + index % 3, index == 3);
       if (shape >= 2) fabric_no_snoop(burst);
       traffic.aw_queue.push_back(burst);
@@ -482,7 +495,7 @@ task automatic test_fabric_retry();
 
   // a run of refusals on one slice, grants in a burst once every retry is out
   for (int round = 0; round < 2; round++) begin
-    longint line = review_line_on_slice(fresh_line(), 0);
+    longint line = line_on_slice(fresh_line(), 0);
     chain.delete();
     for (int index = 0; index < 4; index++) begin
       mkc_tb_burst refused;
@@ -492,7 +505,7 @@ task automatic test_fabric_retry();
         fabric_refused_read(stream, line, 3 + index, 2, 80 - 2 * index + round, refused);
       end
       chain.push_back(refused);
-      line = review_line_on_slice(line + 2, 0);
+      line = line_on_slice(line + 2, 0);
     end
     wait_quiet();
     foreach (chain[index]) begin
@@ -702,23 +715,23 @@ task automatic test_fabric_stream_states();
   second_line = fresh_line();
   fabric_failing_write(stream, first_line, 1, 1, first);
   fabric_failing_write(stream, second_line, 2, 1, second);
-  review_wait_data_in(first_line, "first write");
-  review_wait_data_in(second_line, "second write");
+  wait_data_in(first_line, "first write");
+  wait_data_in(second_line, "second write");
   stream_command(stream, 1);
   wait_cycles(4);
   fabric_expect_state(stream, STREAM_DRAINING, "drain with writes in flight");
   refused = traffic.make_full_read(stream, fresh_line(), 1, 3, 0);
   traffic.ar_queue.push_back(refused);
-  review_wait_accepted(refused, "read while DRAINING");
-  review_release(first_line, FAB_DATA_ERR, edge_count + 2, "first write");
-  review_wait_ack(first.ops[0], "first write");
+  wait_accepted(refused, "read while DRAINING");
+  release_held_line(first_line, FAB_DATA_ERR, edge_count + 2, "first write");
+  wait_ack(first.ops[0], "first write");
   wait_cycles(6);
   fabric_expect_state(stream, STREAM_CONTAINED, "failure while DRAINING");
   stream_command(stream, 1);
   wait_cycles(4);
   fabric_expect_state(stream, STREAM_CONTAINED, "drain while CONTAINED");
-  review_release(second_line, FAB_NONDATA_ERR, edge_count + 2, "second write");
-  review_wait_ack(second.ops[0], "second write");
+  release_held_line(second_line, FAB_NONDATA_ERR, edge_count + 2, "second write");
+  wait_ack(second.ops[0], "second write");
   wait_cycles(6);
   fabric_expect_state(stream, STREAM_CONTAINED, "second failure while CONTAINED");
   wait_quiet();
@@ -742,16 +755,16 @@ task automatic test_fabric_stream_states();
   foreach (reads[index]) fabric_wait_request(reads[index].ops[0], "held read", 2000);
   first_line = fresh_line();
   fabric_failing_write(stream, first_line, 1, 1, first);
-  review_wait_data_in(first_line, "third write");
-  review_release(first_line, FAB_NONDATA_ERR, edge_count + 2, "third write");
-  review_wait_ack(first.ops[0], "third write");
+  wait_data_in(first_line, "third write");
+  release_held_line(first_line, FAB_NONDATA_ERR, edge_count + 2, "third write");
+  wait_ack(first.ops[0], "third write");
   wait_cycles(6);
   fabric_expect_state(stream, STREAM_CONTAINED, "failure with reads in flight");
   stream_command(stream, 2);
   wait_cycles(4);
   fabric_expect_state(stream, STREAM_NORMAL, "re-enable with reads in flight");
   foreach (reads[index])
-    review_release(reads[index].ops[0].line_addr, FAB_OK, edge_count + 3, "held read");
+    release_held_line(reads[index].ops[0].line_addr, FAB_OK, edge_count + 3, "held read");
   wait_quiet();
   foreach (reads[index]) begin
     if (reads[index].ops[0].rerror)
@@ -766,22 +779,22 @@ task automatic test_fabric_stream_states();
   later_line  = fresh_line();
   fabric_failing_write(stream, first_line, 1, 1, first);
   fabric_failing_write(stream, second_line, 2, 1, second);
-  review_wait_data_in(first_line, "fourth write");
-  review_wait_data_in(second_line, "fifth write");
-  review_release(first_line, FAB_DATA_ERR, edge_count + 2, "fourth write");
-  review_wait_ack(first.ops[0], "fourth write");
+  wait_data_in(first_line, "fourth write");
+  wait_data_in(second_line, "fifth write");
+  release_held_line(first_line, FAB_DATA_ERR, edge_count + 2, "fourth write");
+  wait_ack(first.ops[0], "fourth write");
   wait_cycles(6);
   fabric_expect_state(stream, STREAM_CONTAINED, "failure before an early re-enable");
   stream_command(stream, 2);
   wait_cycles(20);
   fabric_expect_state(stream, STREAM_NORMAL, "re-enable before idle");
   fabric_failing_write(stream, later_line, 3, 1, later);
-  review_wait_data_in(later_line, "write after the re-enable");
-  review_release(second_line, FAB_DATA_ERR, edge_count + 2, "aborted fifth write");
-  review_wait_ack(second.ops[0], "aborted fifth write");
+  wait_data_in(later_line, "write after the re-enable");
+  release_held_line(second_line, FAB_DATA_ERR, edge_count + 2, "aborted fifth write");
+  wait_ack(second.ops[0], "aborted fifth write");
   wait_cycles(6);
   fabric_expect_state(stream, STREAM_CONTAINED, "late failure of an aborted write");
-  review_release(later_line, FAB_OK, edge_count + 2, "write after the re-enable");
+  release_held_line(later_line, FAB_OK, edge_count + 2, "write after the re-enable");
   wait_quiet();
   if (!later.ops[0].aborted)
     mkc_tb_error("a write accepted after the re-enable committed after a later failure");
@@ -827,25 +840,25 @@ task automatic fabric_command_race(int stream, bit reenable, int delta);
                                 delta);
   fabric_failing_write(stream, first_line, 1, 1, first);
   fabric_failing_write(stream, second_line, 2, 1, second);
-  review_wait_data_in(first_line, what);
-  review_wait_data_in(second_line, what);
+  wait_data_in(first_line, what);
+  wait_data_in(second_line, what);
   if (reenable) begin
-    review_release(first_line, FAB_DATA_ERR, edge_count + 2, what);
-    review_wait_ack(first.ops[0], what);
+    release_held_line(first_line, FAB_DATA_ERR, edge_count + 2, what);
+    wait_ack(first.ops[0], what);
     wait_cycles(6);
     fabric_expect_state(stream, STREAM_CONTAINED, what);
   end
 
   // the APB access completes three edges after the call
   due = edge_count + 12;
-  review_release(reenable ? second_line : first_line, FAB_NONDATA_ERR, due, what);
+  release_held_line(reenable ? second_line : first_line, FAB_NONDATA_ERR, due, what);
   while (edge_count < due - delta - 3) wait_cycles(1);
   apb_write(stream_block(stream) + int'(SREG_CMD), reenable ? 32'h2 : 32'h1, 4'hF, slverr,
             access_cycle);
   if (slverr) mkc_tb_error($sformatf("%s: S_CMD got PSLVERR", what));
   ref_model.note_command(stream, reenable ? 2 : 1, access_cycle);
-  if (!reenable) review_release(second_line, FAB_OK, edge_count + 2, what);
-  review_wait_ack(second.ops[0], what);
+  if (!reenable) release_held_line(second_line, FAB_OK, edge_count + 2, what);
+  wait_ack(second.ops[0], what);
   wait_cycles(8);
   read_stream_status(stream, state, idle, count);
   offset = int'((reenable ? second.ops[0].cmp_cycle : first.ops[0].cmp_cycle) - access_cycle);
@@ -1004,7 +1017,7 @@ task automatic test_fabric_bad_grant();
     mkc_tb_error($sformatf("log head has type %0d, expected ERR_PROTOCOL", head[3:0]));
   write_register(int'(REG_LOG_POP), 32'h1, "LOG_POP");
   clear_interrupts();
-  fabric_refused_write(0, review_line_on_slice(fresh_line(), folded), 1, 2, 120, 0, burst);
+  fabric_refused_write(0, line_on_slice(fresh_line(), folded), 1, 2, 120, 0, burst);
   wait_quiet();
   if (!burst.ops[0].committed) mkc_tb_error("the refused write did not commit");
   $display("RESULT fabric_bad_grant protocol_records=%0d log_head0=0x%08h stream0_errors=%0d",
@@ -1066,7 +1079,7 @@ task automatic fabric_stray_case(int round, mkc_tb_stray_e kind);
   else if (kind != STRAY_SECOND_COMPLETION) plan.hold = 1;
   if (kind == STRAY_SECOND_COMPLETION) begin
     fabric_failing_write(stream, older_line, 1, 1, older);
-    review_wait_data_in(older_line, what);
+    wait_data_in(older_line, what);
   end
   burst = traffic.make_full_write(stream, line, 1, 2, 0);
   traffic.aw_queue.push_back(burst);
@@ -1075,7 +1088,7 @@ task automatic fabric_stray_case(int round, mkc_tb_stray_e kind);
   if (kind == STRAY_SECOND_COMPLETION) begin
     while (burst.ops[0].cmp_cycle < 0 && waited++ < 4000) wait_cycles(1);
   end else if (kind != STRAY_COMPLETION_BEFORE_GRANT) begin
-    review_wait_data_in(line, what);
+    wait_data_in(line, what);
   end
   wait_cycles(mkc_tb_range(2, 8));
 
@@ -1124,8 +1137,8 @@ task automatic fabric_stray_case(int round, mkc_tb_stray_e kind);
       if (!home.release_grant(line, edge_count + 2))
         mkc_tb_error($sformatf("%s: no grant held for line 0x%0h", what, line));
     end
-    STRAY_SECOND_COMPLETION: review_release(older_line, FAB_OK, edge_count + 2, what);
-    default: review_release(line, FAB_OK, edge_count + 2, what);
+    STRAY_SECOND_COMPLETION: release_held_line(older_line, FAB_OK, edge_count + 2, what);
+    default: release_held_line(line, FAB_OK, edge_count + 2, what);
   endcase
   wait_quiet();
   if (!burst.ops[0].committed) mkc_tb_error($sformatf("%s: W did not commit", what));
@@ -1142,4 +1155,37 @@ task automatic test_fabric_unexpected_write_tag();
   check_counters();
   if (irq) mkc_tb_error("irq high after every status bit was cleared");
   expect_reached("protocol_error_write_tag");
+endtask
+
+// TAG REUSE AHEAD OF THE ACKNOWLEDGE
+// Acknowledges reach slice 0 40 cycles late, so a write that reuses a freed tag reaches the home
+// before the acknowledge of the tag's previous write. The home must hold it, and does so at least
+// once here.
+task automatic test_tag_reuse_ack();
+  longint line = traffic.data_line(0);
+  start_up();
+  for (int index = 0; index < 80; index++) begin
+    int stream = index % NUM_STREAMS;
+    line = line_on_slice(line + 1, (index % 4 == 3 && NUM_SLICES > 1) ? 1 : 0);
+    traffic.aw_queue.push_back(traffic.make_full_write(stream, line, 1, 1 + index % 3, 0));
+    if (index % 8 == 7) wait_cycles(mkc_tb_range(0, 20));
+  end
+  wait_quiet();
+  $display("RESULT tag_reuse_ack requests_held_for_ack=%0d", home.tag_waits);
+  if (home.tag_waits == 0) mkc_tb_error("no request overtook the acknowledge of its tag");
+endtask
+
+// RETRY TIMING
+// Random traffic with refusals; the home model checks every retry and credit grant against the
+// home settings, and the figures are printed.
+task automatic test_retry_timing();
+  start_up();
+  traffic.use_streams(4);
+  start_random(cfg.num_bursts);
+  wait_quiet();
+  $display(
+      "RESULT retry_timing retries=%0d retry_latency_max=%0d grant_gap_min=%0d grant_gap_max=%0d grants_ahead=%0d",
+      home.retries, home.retry_latency_max, home.grant_gap_min, home.grant_gap_max,
+      home.grants_ahead);
+  if (home.retries < 20) mkc_tb_error($sformatf("only %0d refusals", home.retries));
 endtask

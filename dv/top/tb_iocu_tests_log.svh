@@ -156,3 +156,130 @@ task automatic test_count_saturation();
   drain_log();
   clear_interrupts();
 endtask
+
+// ERROR LOG BALANCE
+// Read errors, read poison and out-of-range streams come from different sources while the
+// CPU pops the log at random times. Every counted event must end up popped, in the log or
+// counted as lost. With events on, poisoned WUSER beats add one EVT_DEV_POISON per write
+// line, which the log must take as well.
+task automatic pop_log(int limit, ref int popped, ref int poisoned);
+  logic [31:0] status;
+  logic [31:0] head;
+  bit          slverr;
+  for (int count = 0; count < limit; count++) begin
+    apb_read(int'(REG_LOG_STATUS), status, slverr);
+    if (!status[0]) break;
+    apb_read(int'(REG_LOG_HEAD0), head, slverr);
+    if (head[3:0] >= 4'(NUM_ERR_TYPES))
+      mkc_tb_error($sformatf("log record of type %0d", head[3:0]));
+    if (head[3:0] == 4'd12) poisoned++;
+    pop_one_record();
+    popped++;
+  end
+endtask
+
+task automatic pop_one_record();
+  bit     slverr;
+  longint access_cycle;
+  apb_write(int'(REG_LOG_POP), 32'h0, 4'h0, slverr, access_cycle);
+  if (slverr) mkc_tb_error("write to LOG_POP got PSLVERR");
+endtask
+
+task automatic test_log_balance(bit with_events);
+  logic [31:0] value;
+  bit          slverr;
+  int          popped   = 0;
+  int          poisoned = 0;
+  longint      counted  = 0;
+  int          in_log;
+  int          lost;
+  start_up();
+  cfg.read_percent          = 40;
+  cfg.rd_error_permille     = 30;
+  cfg.rd_poison_permille    = 30;
+  cfg.poison_percent        = with_events ? 10 : 0;
+  traffic.out_of_range_percent = 5;
+  traffic.use_streams(NUM_STREAMS < 4 ? NUM_STREAMS : 4);
+  start_random(cfg.num_bursts / 2);
+  while (!traffic.done()) begin
+    wait_cycles(mkc_tb_range(10, 150));
+    pop_log(mkc_tb_range(1, 4), popped, poisoned);
+  end
+  wait_quiet();
+  wait_cycles(64);
+
+  for (int kind = 0; kind < NUM_ERR_TYPES; kind++) begin
+    apb_read(int'(REG_COUNTER_BASE) + 4 * kind, value, slverr);
+    counted += value;
+  end
+  apb_read(int'(REG_LOG_OVERFLOW), value, slverr);
+  lost = int'(value);
+  apb_read(int'(REG_LOG_STATUS), value, slverr);
+  in_log = int'(value[15:8]);
+  pop_log(32, popped, poisoned);
+  apb_read(int'(REG_LOG_STATUS), value, slverr);
+  if (value != 32'h0)
+    mkc_tb_error($sformatf("LOG_STATUS 0x%08h after popping every record", value));
+
+  mkc_tb_note($sformatf(
+              "log: %0d counted, %0d popped (%0d device poison), %0d lost, %0d left before the drain",
+              counted,
+              popped,
+              poisoned,
+              lost,
+              in_log
+              ));
+  if (popped == 0) mkc_tb_error("no record reached the log");
+  if (with_events && poisoned == 0) mkc_tb_error("no device poison record reached the log");
+  if (counted != longint'(popped) + lost) begin
+    mkc_tb_error(
+        $sformatf(
+        "counters sum to %0d, but %0d records were popped and %0d lost", counted, popped, lost));
+  end
+endtask
+
+// LOG OVERFLOW SATURATION
+// LOG_OVERFLOW is 32 bits and saturates. Reaching the top by traffic would take billions of
+// lost records, so the count is preset close to it, and the log is then left unpopped while
+// errors keep coming.
+localparam logic [31:0] OVERFLOW_PRESET = 32'hFFFF_FFF0;
+
+task automatic test_log_overflow_saturate();
+  logic [31:0] value;
+  bit          slverr;
+  longint      counted = 0;
+  longint      expected;
+  int          in_log;
+  start_up();
+  preset_count(PRESET_LOG_OVERFLOW, OVERFLOW_PRESET);
+  apb_read(int'(REG_LOG_OVERFLOW), value, slverr);
+  if (value != OVERFLOW_PRESET) begin
+    mkc_tb_error($sformatf(
+                 "LOG_OVERFLOW 0x%08h after the preset, expected 0x%08h", value, OVERFLOW_PRESET));
+  end
+
+  cfg.read_percent             = 50;
+  cfg.rd_error_permille        = 60;
+  cfg.rd_poison_permille       = 60;
+  traffic.out_of_range_percent = 5;
+  traffic.use_streams(NUM_STREAMS < 4 ? NUM_STREAMS : 4);
+  start_random(cfg.num_bursts / 2);
+  wait_quiet();
+  wait_cycles(64);
+
+  for (int kind = 0; kind < NUM_ERR_TYPES; kind++) begin
+    apb_read(int'(REG_COUNTER_BASE) + 4 * kind, value, slverr);
+    counted += value;
+  end
+  apb_read(int'(REG_LOG_STATUS), value, slverr);
+  in_log = int'(value[15:8]);
+  expected = longint'(OVERFLOW_PRESET) + counted - in_log;
+  if (expected > 64'hFFFF_FFFF) expected = 64'hFFFF_FFFF;
+  apb_read(int'(REG_LOG_OVERFLOW), value, slverr);
+  mkc_tb_note($sformatf(
+              "log: %0d counted, %0d in the log, LOG_OVERFLOW 0x%08h", counted, in_log, value));
+  if (counted - in_log < 16) mkc_tb_error("too few records lost to reach saturation");
+  if (longint'(value) != expected) begin
+    mkc_tb_error($sformatf("LOG_OVERFLOW 0x%08h, expected 0x%08h", value, expected));
+  end
+endtask
