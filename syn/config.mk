@@ -98,5 +98,9 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # LAYOUT
-export CORE_UTILIZATION = 40
+# The registers fan their per-stream settings out to every unit, so their cut has
+# more pins than a 40% core has room for on its edge, and it gets a larger die.
+UTIL_default     = 40
+UTIL_regs_default = 15
+export CORE_UTILIZATION = $(or $(UTIL_$(CUT)),$(UTIL_default))
 export PLACE_DENSITY    = 0.60
