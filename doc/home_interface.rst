@@ -1,0 +1,873 @@
+=========================
+Mackerel home interface
+=========================
+
+Mackerel home (``mkc_home``) is one slice of the point of coherence for the CPU
+cluster's memory. It serializes every transaction on a line, tracks in a snoop
+filter which CPU caches hold the line, snoops them when another requester needs
+the line, and reads and writes memory. Its requesters are up to eight caching
+agents on the CPU ports and one I/O coherence bridge on the I/O port. A system
+has one home per slice (eight in the default SoC), and each home serves the
+lines that the slice hash sends to it.
+
+This document gives what can be seen at the ports and registers. A reference
+model written from it alone must predict every message, memory burst and
+register value, or name the set of outcomes that are allowed. Where a rule
+leaves a choice to the home, the text says so.
+
+Parameters
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 18 50
+
+   * - Parameter
+     - Default
+     - Tested range
+     - Meaning
+   * - ``DATA_WIDTH``
+     - 512
+     - 256, 512
+     - Width of a data flit on every port and of memory AXI data
+   * - ``NUM_CPU_PORTS``
+     - 4
+     - 1 to 8
+     - Caching agents, one presence bit each
+   * - ``HOME_TRACKERS``
+     - 64
+     - 8 to 128
+     - Trackers for bridge reads and caching requests, at least
+       ``NUM_CPU_PORTS`` + 3
+   * - ``IO_WRITE_TRACKERS``
+     - 64
+     - 8 to 128
+     - Trackers for bridge writes, at least ``IO_WRITE_TAGS``
+   * - ``IO_WRITE_TAGS``
+     - 64
+     - 8 to 128
+     - Write tags of the bridge (its ``NUM_WR_TRACKERS``)
+   * - ``EVICT_TRACKERS``
+     - 4
+     - 1 to 4
+     - Trackers for back-invalidation of snoop filter victims
+   * - ``SF_SETS``
+     - 1024
+     - 4 to 2048
+     - Snoop filter sets, a power of two
+   * - ``SF_WAYS``
+     - 8
+     - 1 to 16
+     - Snoop filter ways
+   * - ``NUM_SLICES``
+     - 8
+     - 1, 2, 8
+     - Slices in the system, read back in ``PARAM1`` only
+
+A line is 64 bytes and its line address is the byte address shifted right by
+6 (bits [47:6], 42 bits). A line is one flit at 512 bits and two at 256 bits.
+We call each ``DATA_WIDTH`` part of a line a row. At 256 bits row 0 holds
+bytes 0 to 31 and row 1 bytes 32 to 63. Within a row, byte i is at bits
+[8i+7:8i] and mask or strobe bit i covers it, and poison bit k covers the
+64-bit chunk at bits [64k+63:64k]. ``STRB_W`` is ``DATA_WIDTH/8`` and
+``POISON_W`` is ``DATA_WIDTH/64``.
+
+There is exactly one I/O port. Two bridges on one home could each hold a line
+blocked until an acknowledge that waits on the other's line, and only a
+timeout would break that. A second bridge needs homes of its own or a change
+to the fabric protocol.
+
+Clock, reset and cycles
+=======================
+
+The home has one clock, ``clk`` (333 MHz), and one active-low asynchronous
+reset, ``rst_n``, which must be released synchronously to ``clk``. The I/O
+port has a link reset of its own, ``io_link_rst_n``, synchronous to ``clk``,
+which is how the home sees a reset of the bridge. Caching agents have no link
+reset, because a cache that loses its contents without writing them back
+cannot be recovered by the home.
+
+We count time in cycles of ``clk``. A signal is at the port in cycle n when it
+holds its value through cycle n and is sampled at the rising edge that ends
+that cycle. Cycle 1 after a reset is the cycle that begins with the first
+rising edge at which the reset input is high. Section `Resets`_ gives what
+each reset does.
+
+Ports
+=====
+
+The message struct types are defined in the package ``mkc_fabric_pkg``, shared
+with the bridge, and their fields are given in `Caching port messages`_ and in
+*Mackerel-IOCU interface*, section "Messages". Per-port arrays are indexed by
+CPU port number p, 0 to ``NUM_CPU_PORTS``-1. Directions are named from the
+home: rx is into the home and tx out of it.
+
+.. list-table:: Clock, reset, strap and interrupts
+   :header-rows: 1
+   :widths: 28 8 22 42
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - Clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Main reset, asynchronous, active low
+   * - ``io_link_rst_n``
+     - in
+     - 1
+     - Link reset of the I/O port, synchronous to ``clk``, active low
+   * - ``slice_id``
+     - in
+     - 3
+     - Slice number of this home, static
+   * - ``irq``
+     - out
+     - 1
+     - Error interrupt, active-high level
+   * - ``irq_fatal``
+     - out
+     - 1
+     - Fatal error interrupt, active-high level
+
+.. list-table:: I/O port, bridge to home
+   :header-rows: 1
+   :widths: 28 8 22 42
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``io_rxreq_rd_valid``
+     - in
+     - 1
+     - Request, read lane
+   * - ``io_rxreq_rd``
+     - in
+     - 58 (``mkc_fab_req_t``)
+     - read-snapshot or read-no-snoop
+   * - ``io_rxreq_rd_credit``
+     - out
+     - 1
+     - One read lane credit returned
+   * - ``io_rxreq_wr_valid``
+     - in
+     - 1
+     - Request, write lane
+   * - ``io_rxreq_wr``
+     - in
+     - 58 (``mkc_fab_req_t``)
+     - write-full, write-partial or write-no-snoop
+   * - ``io_rxreq_wr_credit``
+     - out
+     - 1
+     - One write lane credit returned
+   * - ``io_rxrsp_valid``
+     - in
+     - 1
+     - Completion acknowledge
+   * - ``io_rxrsp``
+     - in
+     - 12 (``mkc_fab_ack_t``)
+     - Acknowledge, commit or abort
+   * - ``io_rxrsp_credit``
+     - out
+     - 1
+     - One response credit returned
+   * - ``io_rxdat_valid``
+     - in
+     - 1
+     - Write data flit
+   * - ``io_rxdat``
+     - in
+     - 13 (``mkc_fab_wdat_t``)
+     - Flit header
+   * - ``io_rxdat_data``
+     - in
+     - ``DATA_WIDTH``
+     - One row of the line
+   * - ``io_rxdat_mask``
+     - in
+     - ``STRB_W``
+     - Byte mask of the row
+   * - ``io_rxdat_poison``
+     - in
+     - ``POISON_W``
+     - Poison per 8 bytes of the row
+   * - ``io_rxdat_credit``
+     - out
+     - 1
+     - One data credit returned
+
+.. list-table:: I/O port, home to bridge
+   :header-rows: 1
+   :widths: 28 8 22 42
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``io_txreq_valid``
+     - out
+     - 1
+     - Request to the bridge
+   * - ``io_txreq``
+     - out
+     - 12 (``mkc_fab_rxreq_t``)
+     - Data-buffer grant or credit grant
+   * - ``io_txreq_credit``
+     - in
+     - 1
+     - One request credit returned by the bridge
+   * - ``io_txrsp_valid``
+     - out
+     - 1
+     - Response to the bridge
+   * - ``io_txrsp``
+     - out
+     - 14 (``mkc_fab_rxrsp_t``)
+     - Completion or retry
+   * - ``io_txrsp_credit``
+     - in
+     - 1
+     - One response credit returned by the bridge
+   * - ``io_txdat_valid``
+     - out
+     - 1
+     - Read data flit
+   * - ``io_txdat``
+     - out
+     - 11 (``mkc_fab_rdat_t``)
+     - Flit header
+   * - ``io_txdat_data``
+     - out
+     - ``DATA_WIDTH``
+     - One row of the line
+   * - ``io_txdat_poison``
+     - out
+     - ``POISON_W``
+     - Poison per 8 bytes of the row
+   * - ``io_txdat_credit``
+     - in
+     - 1
+     - One data credit returned by the bridge
+
+.. list-table:: CPU ports, agent to home (one element per port)
+   :header-rows: 1
+   :widths: 28 8 22 42
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``cpu_rxreq_valid``
+     - in
+     - 1 × ``NUM_CPU_PORTS``
+     - Request
+   * - ``cpu_rxreq``
+     - in
+     - 57 (``mkc_chi_req_t``) × ``NUM_CPU_PORTS``
+     - ReadShared, ReadUnique, CleanUnique, WriteBack or Evict
+   * - ``cpu_rxreq_credit``
+     - out
+     - 1 × ``NUM_CPU_PORTS``
+     - One request credit returned
+   * - ``cpu_rxrsp_valid``
+     - in
+     - 1 × ``NUM_CPU_PORTS``
+     - Response
+   * - ``cpu_rxrsp``
+     - in
+     - 15 (``mkc_chi_rsp_t``) × ``NUM_CPU_PORTS``
+     - Snoop response or completion acknowledge
+   * - ``cpu_rxrsp_credit``
+     - out
+     - 1 × ``NUM_CPU_PORTS``
+     - One response credit returned
+   * - ``cpu_rxdat_valid``
+     - in
+     - 1 × ``NUM_CPU_PORTS``
+     - Data flit
+   * - ``cpu_rxdat``
+     - in
+     - 15 (``mkc_chi_wdat_t``) × ``NUM_CPU_PORTS``
+     - Flit header, snoop data or WriteBack data
+   * - ``cpu_rxdat_data``
+     - in
+     - ``DATA_WIDTH`` × ``NUM_CPU_PORTS``
+     - One row of the line
+   * - ``cpu_rxdat_poison``
+     - in
+     - ``POISON_W`` × ``NUM_CPU_PORTS``
+     - Poison per 8 bytes of the row
+   * - ``cpu_rxdat_credit``
+     - out
+     - 1 × ``NUM_CPU_PORTS``
+     - One data credit returned
+
+.. list-table:: CPU ports, home to agent (one element per port)
+   :header-rows: 1
+   :widths: 28 8 22 42
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``cpu_txreq_valid``
+     - out
+     - 1 × ``NUM_CPU_PORTS``
+     - Request to the agent
+   * - ``cpu_txreq``
+     - out
+     - 57 (``mkc_chi_rxreq_t``) × ``NUM_CPU_PORTS``
+     - Snoop, data-buffer grant or credit grant
+   * - ``cpu_txreq_credit``
+     - in
+     - 1 × ``NUM_CPU_PORTS``
+     - One request credit returned by the agent
+   * - ``cpu_txrsp_valid``
+     - out
+     - 1 × ``NUM_CPU_PORTS``
+     - Response to the agent
+   * - ``cpu_txrsp``
+     - out
+     - 14 (``mkc_chi_rxrsp_t``) × ``NUM_CPU_PORTS``
+     - Completion or retry
+   * - ``cpu_txrsp_credit``
+     - in
+     - 1 × ``NUM_CPU_PORTS``
+     - One response credit returned by the agent
+   * - ``cpu_txdat_valid``
+     - out
+     - 1 × ``NUM_CPU_PORTS``
+     - Read data flit
+   * - ``cpu_txdat``
+     - out
+     - 16 (``mkc_chi_rdat_t``) × ``NUM_CPU_PORTS``
+     - Flit header with status and granted state
+   * - ``cpu_txdat_data``
+     - out
+     - ``DATA_WIDTH`` × ``NUM_CPU_PORTS``
+     - One row of the line
+   * - ``cpu_txdat_poison``
+     - out
+     - ``POISON_W`` × ``NUM_CPU_PORTS``
+     - Poison per 8 bytes of the row
+   * - ``cpu_txdat_credit``
+     - in
+     - 1 × ``NUM_CPU_PORTS``
+     - One data credit returned by the agent
+
+.. list-table:: Memory port, AXI4 master
+   :header-rows: 1
+   :widths: 28 8 22 42
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``mem_awvalid``
+     - out
+     - 1
+     - Write address valid
+   * - ``mem_awready``
+     - in
+     - 1
+     - Write address ready
+   * - ``mem_awid``
+     - out
+     - 9
+     - Tracker identity
+   * - ``mem_awaddr``
+     - out
+     - 48
+     - Byte address of the line
+   * - ``mem_awlen``
+     - out
+     - 8
+     - Beats minus one
+   * - ``mem_awsize``
+     - out
+     - 3
+     - Bytes per beat, log2
+   * - ``mem_awburst``
+     - out
+     - 2
+     - INCR (1)
+   * - ``mem_wvalid``
+     - out
+     - 1
+     - Write data valid
+   * - ``mem_wready``
+     - in
+     - 1
+     - Write data ready
+   * - ``mem_wdata``
+     - out
+     - ``DATA_WIDTH``
+     - One row of the line
+   * - ``mem_wstrb``
+     - out
+     - ``STRB_W``
+     - Byte strobes
+   * - ``mem_wlast``
+     - out
+     - 1
+     - Last beat of the burst
+   * - ``mem_wuser``
+     - out
+     - ``POISON_W``
+     - Poison per 8 bytes
+   * - ``mem_bvalid``
+     - in
+     - 1
+     - Write response valid
+   * - ``mem_bready``
+     - out
+     - 1
+     - Write response ready
+   * - ``mem_bid``
+     - in
+     - 9
+     - Tracker identity
+   * - ``mem_bresp``
+     - in
+     - 2
+     - Write response
+   * - ``mem_arvalid``
+     - out
+     - 1
+     - Read address valid
+   * - ``mem_arready``
+     - in
+     - 1
+     - Read address ready
+   * - ``mem_arid``
+     - out
+     - 9
+     - Tracker identity
+   * - ``mem_araddr``
+     - out
+     - 48
+     - Byte address of the line
+   * - ``mem_arlen``
+     - out
+     - 8
+     - Beats minus one
+   * - ``mem_arsize``
+     - out
+     - 3
+     - Bytes per beat, log2
+   * - ``mem_arburst``
+     - out
+     - 2
+     - INCR (1)
+   * - ``mem_rvalid``
+     - in
+     - 1
+     - Read data valid
+   * - ``mem_rready``
+     - out
+     - 1
+     - Read data ready
+   * - ``mem_rid``
+     - in
+     - 9
+     - Tracker identity
+   * - ``mem_rdata``
+     - in
+     - ``DATA_WIDTH``
+     - One row of the line
+   * - ``mem_rresp``
+     - in
+     - 2
+     - Read response
+   * - ``mem_rlast``
+     - in
+     - 1
+     - Last beat of the burst
+   * - ``mem_ruser``
+     - in
+     - ``POISON_W``
+     - Poison per 8 bytes
+
+.. list-table:: APB4 slave
+   :header-rows: 1
+   :widths: 28 8 22 42
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``apb_psel``
+     - in
+     - 1
+     - Select
+   * - ``apb_penable``
+     - in
+     - 1
+     - Access phase
+   * - ``apb_pwrite``
+     - in
+     - 1
+     - Write
+   * - ``apb_paddr``
+     - in
+     - 12
+     - Byte address
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - Write data
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - Write byte strobes
+   * - ``apb_pprot``
+     - in
+     - 3
+     - Ignored
+   * - ``apb_pready``
+     - out
+     - 1
+     - Ready
+   * - ``apb_prdata``
+     - out
+     - 32
+     - Read data
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - Error
+
+I/O port
+========
+
+The I/O port is the home side of the bridge's fabric port, exactly as given in
+*Mackerel-IOCU interface*, section "Fabric port": channels, credits, messages
+and bit positions, slice hash, tags, write and read transactions, retry and
+credit grant. Names differ only in direction. The bridge's ``fab_txreq_rd`` is
+the home's ``io_rxreq_rd``, its ``fab_rxreq`` the home's ``io_txreq``, and so
+on. The home ignores the relaxed and slice fields of what it receives and sets
+the slice field of every message it sends to ``slice_id``.
+
+The home meets every obligation that section places on it, as follows.
+
+* Each write request gets exactly one data-buffer grant or retry, and each
+  read request its data flits or one retry (see `Flows`_ and `Retry and credit
+  grant`_).
+* Each retry is followed by exactly one credit grant, and a resend is always
+  accepted, because a tracker is reserved for it before its grant is sent.
+* After a write completion the line is blocked to every other requester until
+  the acknowledge, and longer while memory is written. An abort restores the
+  previous contents (see `Bridge writes`_).
+* A grant or completion for the bridge never waits on a line the bridge holds
+  blocked, except that a bridge request for the blocked line waits for that
+  line's acknowledge. Bridge writes have a tracker pool of their own, and a
+  snoop filter victim is never a line with a transaction (see `Serialization
+  and the snoop filter`_).
+* A bridge request that carries a tag whose acknowledge the home has not yet
+  received waits for that acknowledge before it is served.
+* On a link reset the home applies every acknowledge it has received and
+  abandons every other transaction of the bridge before it returns its
+  initial credits (see `Link reset of the I/O port`_).
+
+A write request's tag must be below ``IO_WRITE_TAGS``. Read requests may
+carry any tag.
+
+Caching port
+============
+
+A caching port has the same three credited channels in each direction as the
+I/O port, with the same credit rules and the same retry and credit grant. Each
+channel carries at most one message per cycle, qualified by its valid bit.
+There is no ready signal. Requests name the agent's tag, snoops name the
+home's tracker, and every other message names one of the two.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - Direction
+     - Channel
+     - Messages
+   * - Agent to home
+     - Request
+     - ReadShared, ReadUnique, CleanUnique, WriteBack, Evict
+   * - Agent to home
+     - Response
+     - snoop response (I or S, data follows or not), completion acknowledge
+   * - Agent to home
+     - Data
+     - snoop data, WriteBack data (full line, poison per 8 bytes)
+   * - Home to agent
+     - Request
+     - SnpShared, SnpUnique, SnpOnce, data-buffer grant, credit grant
+   * - Home to agent
+     - Response
+     - completion (OK, data error, non-data error), retry
+   * - Home to agent
+     - Data
+     - read data with the granted state (S, UC, UD) and its status
+
+Caching port messages
+---------------------
+
+Packed struct fields are listed from the most significant bit, and the tables
+give the bit positions in the port vector.
+
+.. list-table:: ``mkc_chi_req_t``, 57 bits, agent request channel
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [56:54]
+     - opcode
+     - 0 ReadShared, 1 ReadUnique, 2 CleanUnique, 3 WriteBack, 4 Evict
+   * - [53]
+     - reserved
+     - 1 for a resend on a credit the home reserved
+   * - [52:50]
+     - slice
+     - Home slice, ignored by the home
+   * - [49:42]
+     - tag
+     - Agent tag of the request
+   * - [41:0]
+     - line_addr
+     - Line address
+
+.. list-table:: ``mkc_chi_rsp_t``, 15 bits, agent response channel
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [14]
+     - kind
+     - 0 snoop response, 1 completion acknowledge
+   * - [13]
+     - shared
+     - Snoop response: 1 the agent keeps the line in S, 0 it is left in I
+   * - [12]
+     - data
+     - Snoop response: 1 snoop data follows on the data channel
+   * - [11:9]
+     - slice
+     - Ignored by the home
+   * - [8:0]
+     - id
+     - Snoop response: the tracker named by the snoop. Acknowledge: the
+       agent tag in [7:0], with [8] zero
+
+.. list-table:: ``mkc_chi_wdat_t``, 15 bits, agent data channel header
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [14]
+     - kind
+     - 0 snoop data, 1 WriteBack data
+   * - [13:11]
+     - slice
+     - Ignored by the home
+   * - [10:2]
+     - id
+     - Snoop data: the tracker named by the snoop. WriteBack data: the
+       agent tag in [9:2], with [10] zero
+   * - [1]
+     - beat
+     - Row of the line, always 0 at 512 bits
+   * - [0]
+     - last
+     - Last flit of the line
+
+.. list-table:: ``mkc_chi_rxreq_t``, 57 bits, home request channel
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [56:54]
+     - kind
+     - 0 SnpShared, 1 SnpUnique, 2 SnpOnce, 3 data-buffer grant, 4 credit
+       grant
+   * - [53:51]
+     - slice
+     - ``slice_id``
+   * - [50:42]
+     - id
+     - Snoop: the home tracker. Data-buffer grant: the agent tag in [49:42],
+       with [50] zero. Credit grant: zero
+   * - [41:0]
+     - line_addr
+     - Snoop: line address. Zero in a grant
+
+.. list-table:: ``mkc_chi_rxrsp_t``, 14 bits, home response channel
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [13]
+     - kind
+     - 0 completion, 1 retry
+   * - [12:11]
+     - status
+     - 0 OK, 1 data error, 2 non-data error. Zero in a retry
+   * - [10:8]
+     - slice
+     - ``slice_id``
+   * - [7:0]
+     - tag
+     - Agent tag of the request
+
+.. list-table:: ``mkc_chi_rdat_t``, 16 bits, home data channel header
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [15:14]
+     - status
+     - 0 OK, 1 data error, 2 non-data error
+   * - [13:12]
+     - state
+     - Granted state: 0 S, 1 unique clean (UC), 2 unique dirty (UD). Zero
+       with a non-data error
+   * - [11:9]
+     - slice
+     - ``slice_id``
+   * - [8:1]
+     - tag
+     - Agent tag of the request
+   * - [0]
+     - beat
+     - Row of the line, always 0 at 512 bits
+
+.. list-table:: Tracker identity, 9 bits
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [8:7]
+     - kind
+     - 0 home tracker, 1 bridge write tracker, 2 eviction tracker
+   * - [6:0]
+     - index
+     - Tracker number within its pool
+A snoop names the tracker by this identity. The memory AXI ID uses the same
+encoding, so it is 9 bits wide, because 128 home trackers, 128 bridge write
+trackers and 4 eviction trackers do not fit in 8.
+
+Beside each data header travel the row (``*_data``) and its poison
+(``*_poison``). An agent sends a line's flits beat 0 first, with last set on
+the final flit (beat 0 at 512 bits, beat 1 at 256 bits), and does not
+interleave them with another line's flits on its data channel. The home sends
+the flits of one line in either order and may interleave them with other
+lines' flits, as on the I/O port.
+
+Credits
+-------
+
+After ``rst_n`` both sides hold zero credits. Each receiver then hands out its
+initial credits, one per cycle in which its credit output is high, and returns
+one for every message it takes. The home hands out 8 credits on each of its rx
+channels of every port (both request lanes, response and data of the I/O
+port, request, response and data of each CPU port), starting in cycle 1 after
+reset, and the I/O port's after each link reset once the port is clean (see
+`Link reset of the I/O port`_). A resend on a reserved credit takes no request
+credit.
+
+The home's tx credit counters are 8 bits per channel and port. The bridge
+hands out 8 per channel. A caching agent must hand out at least 1 and at most
+255 per channel. The home sends nothing without a credit, and it never needs
+a credit of one channel to free a credit of another, so a channel with fewer
+credits only lowers throughput.
+
+Obligations of a caching agent
+------------------------------
+
+The home relies on the following. The agent model of the testbench checks and
+keeps them, and the home's outcomes are not specified for an agent that breaks
+them.
+
+* It consumes every message the home sends and returns its credit, so the
+  home's tx channels never back up.
+* It answers every snoop with exactly one snoop response. The response waits
+  for nothing but its own credits, never for a request of the agent.
+* A snoop response reports the state the agent is left in. SnpShared leaves
+  S, SnpUnique leaves I, and SnpOnce leaves the state as it was. An agent that
+  no longer holds the line answers I. An agent with a WriteBack or Evict
+  outstanding for the line answers SnpShared and SnpUnique with I.
+* A dirty line goes with the response as snoop data, including a line whose
+  WriteBack is outstanding. After SnpOnce the line stays dirty at the agent.
+  Only a dirty line is sent, so an agent in S never sends snoop data. The
+  data flits are sent in the cycle of the response or later.
+* It sends the completion acknowledge for ReadShared, ReadUnique and
+  CleanUnique as soon as the last data flit (or the completion of a
+  CleanUnique) has arrived, with no other condition. The acknowledge is sent
+  whatever the status.
+* It has at most one request outstanding per line, from the request until
+  the acknowledge it sends or the completion it receives. It gives a line up
+  only with Evict (clean) or WriteBack (dirty), never silently.
+* It sends WriteBack data only after the data-buffer grant for it has
+  arrived, and a WriteBack that is completed without a grant sends no data.
+* It keeps a refusal list and a grant count for the home as the bridge does.
+  A refused request is resent, with reserved set, on the credit grant that
+  matches it.
+* It installs a line only as the granted state says (see `Answers to a
+  caching agent`_).
+
+The home gives the agent in return:
+
+* Every request gets exactly one retry or its answer: data flits for
+  ReadShared, ReadUnique and a CleanUnique from a non-holder, a completion
+  for a CleanUnique from a holder, Evict and a WriteBack from a non-holder,
+  and a data-buffer grant followed by a completion for a WriteBack from a
+  holder.
+* Each retry is followed by exactly one credit grant, and a resend is always
+  accepted.
+* At most one agent holds a line unique, and data handed to an agent is the
+  line's last written value (see `Serialization and the snoop filter`_).
+* A snoop names a line the agent holds or has just given up, never a line the
+  filter does not list for it, and never the requester's own line for its own
+  request.
+
+Memory port
+-----------
+
+The memory port is an AXI4 master. Every burst is one line: INCR, length 0 at
+512 bits and 1 at 256 bits (row 0 first), size log2(``DATA_WIDTH``/8), address
+the line address shifted left by 6. The ID is the identity of the tracker that
+owns the burst. The port has no AxLOCK, AxCACHE, AxPROT, AxQOS or AxREGION
+output, and issues no exclusive access.
+
+* A write sends its W beats in AW order and never before its AW. WSTRB gives
+  the bytes written and WUSER the poison of each 8 bytes. A memory is expected
+  to keep one poison bit per 8 bytes and take the WUSER bit of every chunk
+  with a strobed byte.
+* A read takes the line's data and poison (RUSER) from its beats. Beats of
+  different IDs may interleave.
+* A response of 0 (OKAY) or 1 (EXOKAY) is OK, 2 (SLVERR) is a data error and
+  3 (DECERR) a non-data error.
+* At most one burst per line is outstanding, and the next transaction on a
+  line issues its burst only after the previous burst's last R beat or B has
+  been taken. AXI orders nothing between a write and a later read of one
+  address with another ID, so the home keeps this order itself.
+* ``mem_rready`` and ``mem_bready`` may be low for any number of cycles.
