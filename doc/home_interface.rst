@@ -871,3 +871,244 @@ output, and issues no exclusive access.
   been taken. AXI orders nothing between a write and a later read of one
   address with another ID, so the home keeps this order itself.
 * ``mem_rready`` and ``mem_bready`` may be low for any number of cycles.
+
+Flows
+=====
+
+Every request becomes one transaction on one tracker. A transaction holds its
+line from the cycle it leads the line's wait chain until its end point, and
+then the next waiter on the line goes (see `Serialization and the snoop
+filter`_). While it holds the line it reads the snoop filter entry, sends its
+snoops, collects the responses, updates the entry and reads or writes memory.
+Only the transaction that holds a line changes that line's entry, so the
+filter never disagrees with a transaction in flight.
+
+The entry lists the agents that hold the line (the presence vector) and a
+unique bit. The unique bit is set when exactly one agent holds the line in UC
+or UD, so the line may be dirty there. The filter keeps no dirty bit, so a
+unique owner that answers a snoop with I and no data is not an error: its
+line was clean, and the data comes from memory. An agent in S always holds
+clean data, because a SnpShared that moves a dirty line to S writes it to
+memory. Snoop data is therefore expected only from the agent that the entry
+lists as unique owner. Every snoop response updates the entry with the state
+it reports.
+
+The home never snoops a requester for its own request. A holder is an agent
+that the entry lists. The cases below are decided after the snoop filter
+lookup, when the transaction leads the chain, so a request can change case
+while it waits (see `Where requests meet`_).
+
+Caching requests
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 14 16 22 16
+
+   * - Request
+     - Snoop filter
+     - Snoops
+     - Memory
+     - Answer
+     - Ends at
+   * - ReadShared, no other holder
+     - Allocate an entry if there is none. Requester only, unique
+     - None
+     - Read
+     - Data, UC
+     - Acknowledge
+   * - ReadShared, another agent unique
+     - Add the requester, clear unique. The owner stays if it answers S
+     - SnpShared to the owner
+     - After the response: write the snoop data, or read if it had none
+     - Data from the snoop or from memory, S
+     - Acknowledge, and B of the write
+   * - ReadShared, shared
+     - Add the requester
+     - None
+     - Read
+     - Data, S
+     - Acknowledge
+   * - ReadUnique
+     - Requester only, unique
+     - SnpUnique to every other holder
+     - Read, unless the owner returned data
+     - Data, UD with snoop data, else UC
+     - Acknowledge
+   * - CleanUnique from a holder
+     - Requester only, unique
+     - SnpUnique to every other holder
+     - None
+     - Completion
+     - Acknowledge
+   * - CleanUnique from a non-holder
+     - As ReadUnique
+     - As ReadUnique
+     - As ReadUnique
+     - As ReadUnique (data)
+     - Acknowledge
+   * - WriteBack from a holder
+     - Remove the requester, free the entry when empty
+     - None
+     - Write the WriteBack data
+     - Data-buffer grant, then completion with the status of B
+     - Completion
+   * - Evict from a holder
+     - Remove the requester, free the entry when empty
+     - None
+     - None
+     - Completion
+     - Completion
+   * - WriteBack or Evict from a non-holder
+     - None
+     - None
+     - None
+     - Completion, no grant
+     - Completion
+
+A ReadUnique (or CleanUnique from a non-holder) whose other holders are all
+in S issues its memory read without waiting for the snoop responses. When
+another agent is unique, the read is issued only after that owner's response,
+and only if it carried no data. A ReadUnique from an agent already in S is
+answered with data like any other. With no other holder it sends no snoop.
+
+The data-buffer grant of a WriteBack is sent once the transaction leads the
+chain and the lookup has found the requester listed. The home writes the full
+line (every strobe set) with the poison of the WriteBack data, and sends the
+completion after B with B's status. The requester is removed whatever the
+status.
+
+Answers to a caching agent
+--------------------------
+
+Read data goes out as one or two flits, each with its own status and poison
+and the granted state. Data from memory carries the status of its beat and the
+RUSER poison. Data from a snoop carries status OK and the poison it arrived
+with.
+
+* With every flit OK or data error, the line is granted in the given state and
+  the filter lists the requester. A flit with data error has data that is not
+  specified, and the agent must treat its line as poisoned.
+* With any flit at non-data error, the line is not granted. The agent must not
+  keep it, and the filter does not list the requester. Other holders are
+  updated by their responses as usual. The state field of such a flit is 0.
+* A CleanUnique completed with a non-data error leaves the requester in S.
+* A WriteBack or Evict completion with any status ends the agent's hold on the
+  line.
+
+Bridge reads
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 18 22 12 14
+
+   * - Request
+     - Snoop filter
+     - Snoops
+     - Memory
+     - Answer
+     - Ends at
+   * - read-snapshot, another agent unique
+     - Unchanged
+     - SnpOnce to the owner
+     - Read after the response, unless it carried data
+     - Data flits
+     - Last data flit
+   * - read-snapshot, otherwise
+     - Unchanged
+     - None
+     - Read
+     - Data flits
+     - Last data flit
+   * - read-no-snoop
+     - Not read
+     - None
+     - Read
+     - Data flits
+     - Last data flit
+
+SnpOnce leaves the owner's state and data as they were, and dirty snoop data is
+forwarded to the bridge without a memory write. A read flit carries status and
+poison as for a caching agent.
+
+Bridge writes
+-------------
+
+A bridge write runs in these steps.
+
+1. The request takes a write tracker (or is refused, see `Retry and credit
+   grant`_). The data-buffer grant is sent as soon as the tracker is
+   allocated, even while the line is held by another transaction.
+2. The bridge sends the line's data flits. The home keeps two lines for the
+   write: the new line, with the flit data, mask and poison, and the old line,
+   which holds the dirty data a snoop returns and is empty otherwise.
+3. When the write leads its line's chain, write-full and write-partial send
+   SnpUnique to every holder, take the owner's snoop data into the old line
+   and, after the last response, free the entry. Write-no-snoop does not read
+   the filter and sends no snoop.
+4. The completion (OK) is sent once the data is in, the line is held and every
+   snoop has been answered. From then on the line stays blocked.
+5. The acknowledge decides the memory write, given below. The line is released
+   at that write's B, or at the acknowledge when nothing is written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 16 52
+
+   * - Request
+     - Acknowledge
+     - Old line
+     - Memory write
+   * - write-full
+     - commit
+     - any
+     - The new line, WSTRB from the mask (all ones)
+   * - write-partial
+     - commit
+     - empty
+     - The new line, WSTRB from the mask
+   * - write-partial
+     - commit
+     - dirty
+     - The merged line, every strobe set
+   * - write-no-snoop
+     - commit
+     - empty
+     - The new line, WSTRB from the mask
+   * - any
+     - abort
+     - dirty
+     - The old line, every strobe set
+   * - any
+     - abort
+     - empty
+     - None, because memory still holds the previous contents
+
+A commit always writes, even with an empty mask. In the merged line a byte
+comes from the new line where its mask bit is set and from the old line
+elsewhere, and chunk k is poisoned when it takes a byte from a poisoned chunk
+of either line. With WSTRB from the mask, WUSER bit k is the new line's poison
+bit k for a chunk with a masked byte and 0 otherwise. The acknowledge is
+applied as sent, whatever the completion's status.
+
+Eviction
+--------
+
+A caching request that must allocate an entry in a set whose ways are all
+valid takes a victim way (see `Serialization and the snoop filter`_). An
+eviction tracker takes the victim line V, which has no transaction, and
+back-invalidates it:
+
+1. It sends SnpUnique to every holder of V.
+2. It takes snoop data from V's unique owner and writes it to memory, every
+   strobe set, with its poison.
+3. After the last response it writes the victim way invalid and hands the way
+   to the requester, which keeps it until its own update.
+4. It ends, and releases V, at the B of its write, or after the last response
+   when nothing is written.
+
+The requester sends nothing for its own transaction before the victim way is
+written invalid, so its first snoop, memory burst or answer comes after the
+last snoop response of the eviction. A request for V that arrives during the
+eviction waits on V and then finds no entry.
