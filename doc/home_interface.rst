@@ -1112,3 +1112,118 @@ The requester sends nothing for its own transaction before the victim way is
 written invalid, so its first snoop, memory burst or answer comes after the
 last snoop response of the eviction. A request for V that arrives during the
 eviction waits on V and then finds no entry.
+
+Serialization and the snoop filter
+==================================
+
+Line order
+----------
+
+Every request, of any port and kind, read-no-snoop and write-no-snoop
+included, enters the request pipeline once, at most one per cycle over all
+ports. In the pipeline its line is compared against the line of every tracker
+of the three kinds, and its own entry is written in the same cycle, so a
+request on the same line one cycle later sees it. If a transaction holds the
+line, the request takes its tracker and joins the tail of the line's wait
+chain. It does not read the snoop filter until its predecessor ends and it
+leads the chain. Requests on one line are therefore served one at a time in
+the order in which they entered the pipeline, with one exception given under
+`Victims`_.
+
+At the ports, that order is free between requests that arrive at different
+ports, and between the two request lanes of the I/O port, even when they
+arrive in different cycles. Serialization holds whatever the order: no two
+transactions on a line are in flight at once. A transaction's end point is in
+the last column of its flow table, and the next transaction on the line sends
+nothing for the line before that point. A bridge write that waits in a chain
+has already had its grant and may have sent its data.
+
+A bridge request that carries a tag whose acknowledge the home has not yet
+received waits, before it enters the pipeline, until that acknowledge has been
+applied. The same holds for a caching agent's request whose tag has an
+acknowledge outstanding. An acknowledge and a request on its tag that arrive
+in one cycle count the acknowledge first. Whether later requests of the same
+lane pass a waiting one is free.
+
+Snoop filter
+------------
+
+The filter has ``SF_SETS`` sets of ``SF_WAYS`` ways. The set of a line is
+line address bits [log2(``SF_SETS``)-1:0], and the rest of the line address is
+the entry's tag. An entry holds its tag, a presence bit per CPU port, the
+unique bit and a valid bit, under SECDED. An entry is freed (its way made
+invalid) when its presence vector becomes empty.
+
+The filter is exact while every agent keeps its obligations: an agent is
+listed exactly when it holds the line or has a WriteBack or Evict for it that
+the home has not yet served.
+
+Ways and victims
+----------------
+
+A way is held by a tracker from its lookup until its own update of that way.
+A request that needs a new entry takes the lowest-numbered invalid way of its
+set that no tracker holds. If every way is valid, it takes a victim: the least
+recently allocated way that no tracker holds and whose line has no
+transaction in the pipeline's hazard check, entries written in the same cycle
+counted. A waiting request is such a transaction, so a line with waiters is
+never a victim. The victim needs a free eviction tracker, and the request
+waits for the eviction (see `Eviction`_).
+
+A victim line with a transaction may be held by a bridge write until an
+acknowledge that waits, through the bridge's stream order, on the very request
+that wants the way. Waiting on it could deadlock, so the request never does.
+If no way qualifies, or no eviction tracker is free, the request gives its
+line to the next waiter in the chain and goes to the tail of the chain (or, with
+no waiter, enters the pipeline again). This is the exception to arrival order.
+
+Which way is the victim depends on same-cycle timing inside the pipeline. A
+reference model accepts as victim any valid way of the set whose line had no
+transaction when the request took the way, and checks that an eviction is
+started only for a request that had to allocate in a full set.
+
+Retry and credit grant
+======================
+
+Pools
+-----
+
+Bridge writes use ``IO_WRITE_TRACKERS`` trackers. Everything else, bridge reads
+and every caching request, uses ``HOME_TRACKERS``. One home tracker per port
+(``NUM_CPU_PORTS`` + 1) is that port's reserve and serves only its own
+resends, and the rest are shared. Eviction trackers are used only by the home.
+A tracker is busy from its request's allocation until its transaction ends,
+and longer after a timeout (see `Timeouts`_). A bridge write tracker past its
+acknowledge keeps its line until B but no longer counts against the bridge's
+tag, which may already carry a new write.
+
+Refusal and grant order
+-----------------------
+
+A new request (reserved 0) is refused with a retry when its pool has no free
+tracker for it, or when an earlier refused request of the same pool, of any
+port, still waits for a tracker. For the home pool a free tracker is a free
+shared tracker. A resend (reserved 1) is always accepted on the tracker
+reserved for it.
+
+Refused requests of one pool wait in refusal order. A refused home-pool
+request whose port's reserve tracker is free is given the reserve at once.
+Otherwise each tracker that frees goes to the oldest waiting refusal of its
+pool: a freed shared tracker to the oldest of any port, a freed reserve
+tracker to its own port's oldest, or back to the reserve when that port has
+none. A freed write tracker goes to the oldest refused bridge write.
+
+The credit grant for a refusal is sent once a tracker has been reserved for
+it. Grants to one port go out in that port's refusal order, because the
+bridge and the agents resend the head of their refusal list for each grant.
+For the I/O port this order covers both lanes: a refused write waits for its
+grant behind an earlier refused read of the port, even when a write tracker
+is already reserved for it. The retry and the grant leave on different
+channels and may be at the port in either order.
+
+These rules give every refused request a tracker. A refused bridge write
+always gets one, because with ``IO_WRITE_TRACKERS`` at least
+``IO_WRITE_TAGS``, at most ``IO_WRITE_TAGS``-1 write trackers can wait on its
+acknowledge, and every other write tracker frees without waiting on the
+bridge. Bridge reads never wait on an acknowledge, and a caching transaction
+ends without depending on any other line, so a port's reserve always frees.
