@@ -1227,3 +1227,287 @@ always gets one, because with ``IO_WRITE_TRACKERS`` at least
 acknowledge, and every other write tracker frees without waiting on the
 bridge. Bridge reads never wait on an acknowledge, and a caching transaction
 ends without depending on any other line, so a port's reserve always frees.
+
+Resets
+======
+
+Main reset
+----------
+
+While ``rst_n`` is low, every valid and credit output of the I/O and CPU
+ports, ``mem_awvalid``, ``mem_wvalid``, ``mem_arvalid``, ``mem_rready``,
+``mem_bready``, ``apb_pready``, ``irq`` and ``irq_fatal`` are low, and every
+input is ignored. Reset frees every tracker, clears every credit counter,
+refusal list and grant count, sets every register to its reset value, empties
+the error log and clears every counter. Nothing that was in flight is answered
+after reset, and ``io_link_rst_n`` has no effect while ``rst_n`` is low.
+
+After reset the home writes every snoop filter way invalid, four sets per
+cycle. From cycle 1:
+
+* ``apb_pready`` is high, so an APB access phase in cycle 1 completes in
+  cycle 1 and reads reset values.
+* Credit inputs are counted, so a credit returned in cycle 1 can be used by
+  the home from cycle 2.
+* The I/O and CPU ports hand out their initial credits once the filter is
+  clear, starting no later than cycle ``SF_SETS``/4 + 16. The I/O port also
+  waits for ``io_link_rst_n`` to be high. A sender holds no credit before
+  that, so nothing can arrive on a request, response or data input before the
+  cycle after the first credit.
+* The memory port is idle until the first request.
+
+Link reset of the I/O port
+--------------------------
+
+While ``io_link_rst_n`` is low, the I/O port's valid and credit outputs are
+low and its inputs, credit inputs included, are ignored. The home's tx credit
+counters of the I/O port are cleared when the link reset begins, because the
+bridge hands out its credits again after its own reset. The CPU ports, the
+memory port and the registers run normally throughout.
+
+In the first cycle of the link reset the home takes stock of the bridge's
+transactions. It applies every acknowledge that was at ``io_rxrsp`` before
+that cycle, with commit or abort as sent. It then abandons every other
+transaction of the bridge, as the table below gives, drops the port's
+refusals and releases the trackers reserved for them, and sends no grant,
+completion or data flit to the bridge. The I/O port hands out its initial
+credits only once every bridge transaction has ended and ``io_link_rst_n`` is
+high, so the first request after the link reset sees no trace of the old
+transactions. With nothing to abandon, the first credit is at the port in
+cycle 1 after the link reset at the earliest and cycle 16 at the latest.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - Bridge transaction at the link reset
+     - What the home does
+     - Tracker frees at
+   * - Refused, not resent
+     - Drops the refusal and its reserved tracker
+     - At once
+   * - Request waiting for its tag's acknowledge
+     - Drops the request
+     - At once
+   * - Write, waiting in its line's chain, any data received or not
+     - Leaves the chain without holding the line, filter unchanged
+     - At once
+   * - Write-full or write-partial holding the line, snoops outstanding
+     - Collects every response and its snoop data into the old line, frees
+       the entry, then rolls back as an abort
+     - B of the old line, or the last response when the old line is empty
+   * - Write holding the line, every snoop answered or none sent, no
+       acknowledge received
+     - Rolls back as an abort
+     - B of the old line, or at once when it is empty
+   * - Write whose acknowledge was received, or past it
+     - Carries the acknowledge out, memory write included
+     - B, or at once when nothing is written
+   * - Read, waiting or holding the line
+     - Sends no more flits. Snoops and the memory read, if issued, complete
+       and their data is dropped
+     - Last response or R beat, or at once when none is outstanding
+
+A write that has snooped keeps going because a snoop may have moved the only
+dirty copy of the line into its old line, and dropping it would lose that
+data. A link reset that begins while the port still rolls back an earlier one
+adds nothing, because every bridge transaction is already being abandoned.
+
+Errors
+======
+
+Error events
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Event
+     - Type
+     - Effect at the ports
+   * - Memory read beat with SLVERR or DECERR
+     - ``ERR_MEM_READ`` (0)
+     - The flit of that row carries data error or non-data error (see
+       `Answers to a caching agent`_).
+   * - Memory B with SLVERR or DECERR
+     - ``ERR_MEM_WRITE`` (1)
+     - A WriteBack's completion carries the status. Any other write is only
+       logged.
+   * - Data buffer double-bit error
+     - ``ERR_DBUF_DED`` (2)
+     - The chunk leaves (on a flit or to memory) with its poison bit set.
+   * - Requester's data or acknowledge missing past ``REQ_TIMEOUT``
+     - ``ERR_REQ_TIMEOUT`` (3)
+     - None. The tracker keeps waiting.
+   * - Unexpected message
+     - ``ERR_PROTOCOL`` (4)
+     - The message is dropped and its credit returned.
+   * - Memory R or B missing past ``MEM_TIMEOUT``
+     - ``ERR_MEM_TIMEOUT`` (5), fatal
+     - See `Timeouts`_.
+   * - Snoop response or snoop data missing past ``SNOOP_TIMEOUT``
+     - ``ERR_SNP_TIMEOUT`` (6), fatal
+     - See `Timeouts`_.
+   * - Snoop filter double-bit error
+     - ``ERR_SF_DED`` (7), fatal
+     - The way reads as invalid. The line it tracked may no longer be
+       coherent.
+   * - Snoop filter single-bit error
+     - ``EVT_SF_SEC`` (8)
+     - Corrected, and the corrected entry written back.
+   * - Data buffer single-bit error
+     - ``EVT_DBUF_SEC`` (9)
+     - Corrected.
+   * - Memory read with poison
+     - ``EVT_MEM_POISON`` (10)
+     - Forwarded per 8 bytes.
+   * - Received data with poison
+     - ``EVT_DATA_POISON`` (11)
+     - Stored and forwarded per 8 bytes.
+
+Types 0 to 7 are errors and types 8 to 11 events that are only counted and
+logged. Poison is never an error of the home. Events are counted as follows:
+
+* ``ERR_MEM_READ`` once per burst with a failing beat, and
+  ``EVT_MEM_POISON`` once per burst with any RUSER bit set.
+* ``ERR_MEM_WRITE`` once per failing B, whatever the write was for.
+* ``ERR_DBUF_DED`` and ``EVT_DBUF_SEC`` once per row read from the data buffer
+  that shows the error. Chunks with no byte to be used (an unmasked chunk of a
+  partial write) are not checked.
+* ``ERR_SF_DED`` and ``EVT_SF_SEC`` once per lookup that reads the bad way.
+* ``EVT_DATA_POISON`` once per line of bridge write data, WriteBack data or
+  snoop data that arrives with a poison bit set.
+* A timeout once per tracker and phase.
+
+Unexpected messages
+-------------------
+
+A message that no transaction expects is dropped, has no other effect, and is
+logged as ``ERR_PROTOCOL`` with the port it arrived on. These are:
+
+* a request whose tag belongs to a transaction of the port that has not been
+  answered yet (a refusal not yet resent included), or a bridge write request
+  with a tag of ``IO_WRITE_TAGS`` or more,
+* a resend when the home has sent the port no credit grant that is still
+  unmatched, or an opcode the port does not define,
+* a data flit for a tag or tracker with no grant or snoop data outstanding, a
+  flit beyond the line's flits, or beat 1 at 512 bits,
+* snoop data from an agent before its snoop response, or when the response
+  said no data follows,
+* an acknowledge for a tag with no transaction waiting for it,
+* a snoop response naming a tracker with no snoop outstanding to that agent,
+* a memory R or B whose ID has no burst outstanding (port 9).
+
+Two more are logged but kept, taken as the home needs them: a SnpUnique
+response with shared set counts as I, and a snoop response with data set from
+an agent that is not the entry's unique owner counts as a response without
+data, and its data flits are dropped without further records.
+
+Late messages of a timed-out tracker are expected. They are dropped and not
+logged.
+
+Timeouts
+--------
+
+Each tracker times three phases, each against its own register, in ticks of
+256 cycles. A value of 0 disables the phase's timeout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Register
+     - Phase starts (cycle t0)
+     - Phase ends
+   * - ``SNOOP_TIMEOUT``
+     - The transaction's first snoop is at ``cpu_txreq``
+     - Every snoop response and its snoop data are in
+   * - ``MEM_TIMEOUT``
+     - ``mem_arvalid`` or ``mem_awvalid`` first high for the burst
+     - The last R beat or the B is taken
+   * - ``REQ_TIMEOUT``
+     - A data-buffer grant is at the port, or the answer that the requester
+       acknowledges (completion or last data flit)
+     - The last data flit, or the acknowledge, is in
+
+A phase reads its register at t0. With T the value read, a phase that ends
+before cycle t0 + 256·T never times out, and one still open in cycle
+t0 + 256·(T+2) + N has timed out, with N equal to ``HOME_TRACKERS`` +
+``IO_WRITE_TRACKERS`` + ``EVICT_TRACKERS``. In between, either outcome is
+allowed. A response at the port in the cycle its timeout fires wins.
+
+A snoop or memory timeout does the following.
+
+* If the requester does not have its answer yet, it gets a non-data error:
+  every read flit not yet sent goes out with status non-data error and data
+  and poison zero, and a completion (bridge write, WriteBack, CleanUnique)
+  carries non-data error. A memory read that would follow the missing snoop
+  response is not issued.
+* If the requester already has its answer (a bridge write after its
+  completion, a ReadShared after its data), nothing is sent, because the
+  requester may already have reused its tag.
+* An agent that did not answer stays in the presence vector as it was. An
+  eviction is the exception: it writes the victim way invalid anyway and
+  hands it to its requester.
+* The tracker stays busy, with its index and its line, until every missing
+  response has arrived. Those responses and their data are then dropped,
+  because a freed tracker's index would route them to its next transaction.
+  The line is released only then, so a response that never comes holds the
+  line, and every request waiting on it, for good.
+* The event is fatal: it is logged with ``irq_fatal``, and the record's
+  answered bit says whether the requester already had its answer.
+
+A requester timeout is only logged, and the tracker waits on.
+
+Error log, counters and interrupts
+----------------------------------
+
+Every event sets its ``INT_STATUS`` bit, counts in ``COUNTER[type]`` (32 bits,
+saturating) and is written as a record into the error log, a 16-entry FIFO
+read through ``LOG_HEAD0`` to ``LOG_HEAD3`` and popped by ``LOG_POP``.
+
+.. list-table:: Log record
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Field
+     - Contents
+   * - type
+     - Event type, 0 to 11
+   * - port
+     - CPU port 0 to 7, 8 the I/O port, 9 the memory port, 15 none. The port
+       of the transaction's requester, or the port the message arrived on for
+       ``ERR_PROTOCOL``. An eviction has no requester (15).
+   * - tag valid, tag
+     - The requester's tag, when the event belongs to a request
+   * - tracker valid, tracker
+     - The tracker identity, when the event belongs to a tracker
+   * - line valid, line address
+     - The tracker's line, or the line a message named
+   * - set valid, set, way
+     - For ``ERR_SF_DED`` and ``EVT_SF_SEC``, the set and way of the entry
+   * - agents
+     - For ``ERR_SNP_TIMEOUT``, a bit per CPU port whose response is missing
+   * - answered
+     - For a snoop or memory timeout, 1 when the requester already had its
+       answer and nothing was sent
+
+A field whose valid bit is 0 reads zero. Every event source has one holding
+register in front of the log, and the log takes one record per cycle from the
+sources in turn. Records of one type enter the log in event order, and the
+order between types is free. A record is lost when its holding register is
+still full, or when the log is full. A lost record is counted in
+``LOG_OVERFLOW`` and sets ``INT_STATUS`` bit 15, and it is still counted in
+``COUNTER``. When no counter has saturated, the sum of the counters equals the
+records popped, plus those in the log, plus ``LOG_OVERFLOW``. No record is
+lost while the log has a free entry and events of one type are at least 16
+cycles apart.
+
+``irq`` is high while any of bits 0 to 4, 8 to 11 and 15 of ``INT_STATUS &
+~INT_MASK`` is set, and ``irq_fatal`` while any of bits 5 to 7 is set, each
+one cycle after the bit changes. For an event caused by a message or response
+at an input port (a failing memory response included), the status bit is set,
+and the interrupt high if the bit is unmasked, no later than 16 cycles after
+the message is at the port. A timeout sets its bit no later than 16 cycles
+after it fires.
