@@ -1511,3 +1511,513 @@ at an input port (a failing memory response included), the status bit is set,
 and the interrupt high if the bit is unmasked, no later than 16 cycles after
 the message is at the port. A timeout sets its bit no later than 16 cycles
 after it fires.
+
+Registers
+=========
+
+The APB4 slave has zero wait states. ``apb_pready`` is high in every cycle
+after reset, so every access completes in its first access-phase cycle.
+``apb_prdata`` and ``apb_pslverr`` are valid in that cycle, and a write takes
+effect at its end. ``apb_pprot`` is ignored.
+
+Access rules:
+
+* An access to an undefined address, or with ``apb_paddr[1:0]`` not zero,
+  gets PSLVERR and has no effect. PRDATA is then zero.
+* A write to a read-only register gets PSLVERR and has no effect.
+* A read of a write-only register returns zero without an error.
+* A write to a read-write register updates only the bytes whose PSTRB bit is
+  set, and a write to ``INT_CLEAR`` acts only on bits in enabled bytes. Any
+  write to ``LOG_POP`` pops, whatever PSTRB holds.
+* Reserved bits read as zero and ignore writes.
+
+The C header ``mkc_home_regs.h`` gives the same offsets, fields and reset
+values.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 12 20 8 14 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4D4B4801
+     - Block identification
+   * - 0x004
+     - ``PARAM0``
+     - RO
+     - build
+     - Tracker counts and CPU ports
+   * - 0x008
+     - ``PARAM1``
+     - RO
+     - build
+     - Snoop filter size, slices, slice number
+   * - 0x00C
+     - ``PARAM2``
+     - RO
+     - build
+     - Data, address and memory ID widths
+   * - 0x010
+     - ``INT_STATUS``
+     - RO
+     - 0
+     - Interrupt status
+   * - 0x014
+     - ``INT_MASK``
+     - RW
+     - 0x00000F00
+     - Interrupt mask
+   * - 0x018
+     - ``INT_CLEAR``
+     - WO
+     - \-
+     - Interrupt status clear
+   * - 0x020
+     - ``LOG_STATUS``
+     - RO
+     - 0
+     - Error log fill
+   * - 0x024
+     - ``LOG_HEAD0``
+     - RO
+     - 0
+     - Oldest record: type, port, valid bits, tag
+   * - 0x028
+     - ``LOG_HEAD1``
+     - RO
+     - 0
+     - Oldest record: line address, low bits
+   * - 0x02C
+     - ``LOG_HEAD2``
+     - RO
+     - 0
+     - Oldest record: line address, high bits, tracker
+   * - 0x030
+     - ``LOG_HEAD3``
+     - RO
+     - 0
+     - Oldest record: set, way, agents
+   * - 0x034
+     - ``LOG_POP``
+     - WO
+     - \-
+     - Remove the oldest record
+   * - 0x038
+     - ``LOG_OVERFLOW``
+     - RO
+     - 0
+     - Records lost
+   * - 0x040 + 4t
+     - ``COUNTER[t]``
+     - RO
+     - 0
+     - Events of type t, t = 0 to 11
+   * - 0x080
+     - ``SNOOP_TIMEOUT``
+     - RW
+     - 0x00000040
+     - Snoop phase timeout
+   * - 0x084
+     - ``MEM_TIMEOUT``
+     - RW
+     - 0x00000040
+     - Memory phase timeout
+   * - 0x088
+     - ``REQ_TIMEOUT``
+     - RW
+     - 0x00000100
+     - Requester phase timeout
+
+Every other address is undefined. The field tables below give every
+register's bits, and bits they do not list are reserved.
+
+.. list-table:: ``ID`` (0x000)
+   :header-rows: 1
+   :widths: 12 22 8 12 46
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - [31:0]
+     - id
+     - RO
+     - 0x4D4B4801
+     - Reads ``MKH`` and version 1
+
+.. list-table:: ``PARAM0`` (0x004)
+   :header-rows: 1
+   :widths: 12 22 8 12 46
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - [7:0]
+     - home_trackers
+     - RO
+     - build
+     - ``HOME_TRACKERS``
+   * - [15:8]
+     - io_write_trackers
+     - RO
+     - build
+     - ``IO_WRITE_TRACKERS``
+   * - [23:16]
+     - io_write_tags
+     - RO
+     - build
+     - ``IO_WRITE_TAGS``
+   * - [27:24]
+     - evict_trackers
+     - RO
+     - build
+     - ``EVICT_TRACKERS``
+   * - [31:28]
+     - cpu_ports
+     - RO
+     - build
+     - ``NUM_CPU_PORTS``
+
+.. list-table:: ``PARAM1`` (0x008)
+   :header-rows: 1
+   :widths: 12 22 8 12 46
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - [15:0]
+     - sf_sets
+     - RO
+     - build
+     - ``SF_SETS``
+   * - [20:16]
+     - sf_ways
+     - RO
+     - build
+     - ``SF_WAYS``
+   * - [27:24]
+     - slices
+     - RO
+     - build
+     - ``NUM_SLICES``
+   * - [30:28]
+     - slice_id
+     - RO
+     - strap
+     - ``slice_id``
+
+.. list-table:: ``PARAM2`` (0x00C)
+   :header-rows: 1
+   :widths: 12 22 8 12 46
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - [15:0]
+     - data_width
+     - RO
+     - build
+     - ``DATA_WIDTH``
+   * - [23:16]
+     - addr_width
+     - RO
+     - 48
+     - Memory address width
+   * - [31:24]
+     - id_width
+     - RO
+     - 9
+     - Memory AXI ID width
+
+.. list-table:: ``INT_STATUS`` (0x010)
+   :header-rows: 1
+   :widths: 12 22 8 12 46
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - [11:0]
+     - event
+     - RO
+     - 0
+     - Bit t is set by an event of type t
+   * - [15]
+     - overflow
+     - RO
+     - 0
+     - Set when a log record is lost
+
+.. list-table:: ``INT_MASK`` (0x014)
+   :header-rows: 1
+   :widths: 12 22 8 12 46
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - [11:0]
+     - event
+     - RW
+     - 0xF00
+     - 1 masks status bit t from its interrupt
+   * - [15]
+     - overflow
+     - RW
+     - 0
+     - 1 masks the overflow bit
+
+.. list-table:: ``INT_CLEAR`` (0x018)
+   :header-rows: 1
+   :widths: 12 22 8 12 46
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - [15:0]
+     - clear
+     - WO
+     - \-
+     - Writing 1 clears the status bit. Bits 12 to 14 have no effect
+
+.. list-table:: ``LOG_STATUS`` (0x020)
+   :header-rows: 1
+   :widths: 12 22 8 12 46
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - [0]
+     - not_empty
+     - RO
+     - 0
+     - The log holds a record
+   * - [15:8]
+     - level
+     - RO
+     - 0
+     - Records in the log, 0 to 16
+
+.. list-table:: ``LOG_HEAD0`` (0x024)
+   :header-rows: 1
+   :widths: 12 22 8 12 46
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - [3:0]
+     - type
+     - RO
+     - 0
+     - Event type
+   * - [11:8]
+     - port
+     - RO
+     - 0
+     - Port
+   * - [16]
+     - tag_valid
+     - RO
+     - 0
+     - Tag is valid
+   * - [17]
+     - tracker_valid
+     - RO
+     - 0
+     - Tracker is valid
+   * - [18]
+     - line_valid
+     - RO
+     - 0
+     - Line address is valid
+   * - [19]
+     - set_valid
+     - RO
+     - 0
+     - Set and way are valid
+   * - [20]
+     - answered
+     - RO
+     - 0
+     - The requester had its answer
+   * - [31:24]
+     - tag
+     - RO
+     - 0
+     - Requester's tag
+
+.. list-table:: ``LOG_HEAD1`` (0x028)
+   :header-rows: 1
+   :widths: 12 22 8 12 46
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - [31:0]
+     - line_low
+     - RO
+     - 0
+     - Line address [31:0]
+
+.. list-table:: ``LOG_HEAD2`` (0x02C)
+   :header-rows: 1
+   :widths: 12 22 8 12 46
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - [9:0]
+     - line_high
+     - RO
+     - 0
+     - Line address [41:32]
+   * - [24:16]
+     - tracker
+     - RO
+     - 0
+     - Tracker identity (kind [24:23], index [22:16])
+
+.. list-table:: ``LOG_HEAD3`` (0x030)
+   :header-rows: 1
+   :widths: 12 22 8 12 46
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - [10:0]
+     - set
+     - RO
+     - 0
+     - Snoop filter set
+   * - [19:16]
+     - way
+     - RO
+     - 0
+     - Snoop filter way
+   * - [31:24]
+     - agents
+     - RO
+     - 0
+     - CPU ports whose snoop response is missing
+
+.. list-table:: ``LOG_POP`` (0x034)
+   :header-rows: 1
+   :widths: 12 22 8 12 46
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - [31:0]
+     - pop
+     - WO
+     - \-
+     - Any write removes the oldest record
+
+.. list-table:: ``LOG_OVERFLOW`` (0x038)
+   :header-rows: 1
+   :widths: 12 22 8 12 46
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - [31:0]
+     - lost
+     - RO
+     - 0
+     - Records lost, saturating
+
+.. list-table:: ``COUNTER[t]`` (0x040 + 4t)
+   :header-rows: 1
+   :widths: 12 22 8 12 46
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - [31:0]
+     - count
+     - RO
+     - 0
+     - Events of type t, saturating
+
+.. list-table:: ``SNOOP_TIMEOUT`` (0x080)
+   :header-rows: 1
+   :widths: 12 22 8 12 46
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - [15:0]
+     - ticks
+     - RW
+     - 64
+     - Timeout in ticks of 256 cycles, 0 disables
+
+.. list-table:: ``MEM_TIMEOUT`` (0x084)
+   :header-rows: 1
+   :widths: 12 22 8 12 46
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - [15:0]
+     - ticks
+     - RW
+     - 64
+     - Timeout in ticks of 256 cycles, 0 disables
+
+.. list-table:: ``REQ_TIMEOUT`` (0x088)
+   :header-rows: 1
+   :widths: 12 22 8 12 46
+
+   * - Bits
+     - Field
+     - Access
+     - Reset
+     - Meaning
+   * - [15:0]
+     - ticks
+     - RW
+     - 256
+     - Timeout in ticks of 256 cycles, 0 disables
+
+``LOG_HEAD0`` to ``LOG_HEAD3`` read zero while the log is empty, and a pop of
+an empty log has no effect. An event in the same cycle as a write of 1 to its
+``INT_CLEAR`` bit leaves the bit set. Bits 12 to 14 of ``INT_STATUS`` and
+``INT_MASK`` are always 0. Counters are cleared only by reset.
