@@ -2021,3 +2021,131 @@ register's bits, and bits they do not list are reserved.
 an empty log has no effect. An event in the same cycle as a write of 1 to its
 ``INT_CLEAR`` bit leaves the bit set. Bits 12 to 14 of ``INT_STATUS`` and
 ``INT_MASK`` are always 0. Counters are cleared only by reset.
+
+Where requests meet
+===================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - Two requests on one line from different ports, in one cycle or a few
+       cycles apart
+     - Served one at a time. The order is free, and a reference model takes
+       it from the order in which the transactions send their first message
+       for the line.
+   * - A snoop crossing a WriteBack of the same line (the agent is unique
+       dirty and its WriteBack waits behind the snooping transaction)
+     - The agent answers I with the dirty data, which goes to the snooping
+       requester (and to memory for a ReadShared), and the entry no longer
+       lists it. The WriteBack then comes from a non-holder and gets a
+       completion without a grant. Its data is never sent or written.
+   * - A snoop crossing an Evict of the same line
+     - The agent answers I without data and is removed. The Evict then
+       completes as from a non-holder.
+   * - A SnpOnce crossing a WriteBack
+     - The agent sends the dirty data and keeps the line, and the bridge read
+       returns it. The WriteBack then comes from a holder, gets its grant and
+       writes the line.
+   * - A CleanUnique racing a SnpUnique (the agent in S sends CleanUnique
+       while another agent's ReadUnique or a bridge write leads the line)
+     - The agent answers the snoop with I. Its CleanUnique then comes from a
+       non-holder and is answered with data, as a ReadUnique. An agent must
+       accept data as the answer to a CleanUnique.
+   * - A bridge write behind a CPU transaction on the line
+     - The write gets its grant within the budget and may send its data. Its
+       completion comes only after the CPU transaction's end point and after
+       its own SnpUnique to the agents the CPU transaction left holding the
+       line.
+   * - A CPU request behind a line the bridge holds blocked
+     - The request holds a tracker and waits until the write's acknowledge
+       and, when memory is written, its B. It then sees the committed line, or
+       the previous contents after an abort.
+   * - A request for a line that is a candidate victim, or an eviction of a
+       line with waiters
+     - A line with any transaction, a waiting request included, is never a
+       victim. The requester takes another way or gives up its turn. Waiting
+       on such a line could close the loop in which the line's holder waits
+       for a bridge acknowledge that waits on the requester itself.
+   * - A request for the victim line during its eviction
+     - It waits on the line and then finds no entry.
+   * - A resend on a blocked line
+     - Accepted on its reserved tracker, and it joins the line's chain. A
+       bridge write resend gets its grant at once.
+   * - Two requests of one agent on two lines X and Y of one set with one way
+     - X takes the way. Y finds no victim while X's transaction runs and
+       enters the pipeline again until X ends at its acknowledge. X is then
+       evicted (SnpUnique to the agent) and Y takes the way. The agent's
+       acknowledge for X is unconditional, so Y is never stuck.
+   * - A refusal racing a freed tracker
+     - A new request in the cycle a tracker frees may be accepted or refused.
+       If any refusal of its pool is waiting, the tracker goes to the oldest
+       one and the new request is refused. Every refusal gets one grant.
+   * - A credit grant crossing its retry
+     - Either may be at the port first. The receiver matches grants to
+       refusals in order and keeps a count of grants that came first.
+   * - An acknowledge arriving with a new request on the same tag
+     - The acknowledge is applied first, in the same cycle or earlier than
+       the request is served. A request that arrives before the acknowledge
+       waits for it.
+   * - An acknowledge and a link reset
+     - An acknowledge at ``io_rxrsp`` before the first cycle of the link
+       reset is applied as sent. Every other bridge transaction is abandoned.
+   * - The link reset crossing each phase of a bridge write
+     - As the table in `Link reset of the I/O port`_. In every phase the line
+       ends with either the committed data (acknowledge received) or its
+       previous contents, and no dirty data moved by a snoop is lost.
+   * - Two ReadUnique of different agents on one line
+     - Served in turn. The second snoops the first with SnpUnique after the
+       first's acknowledge and gets its dirty data as UD.
+   * - A bridge read-snapshot of a line an agent holds unique dirty
+     - SnpOnce. The read returns the agent's data, the agent keeps the line
+       dirty, and memory is not written.
+   * - A response in the cycle its timeout fires
+     - The response wins.
+   * - Snoop filter update and a lookup of the same set in consecutive cycles
+     - The lookup sees the update. Nothing of this is visible at the ports
+       beyond the flows.
+
+Latencies
+=========
+
+The bounds below are measured at the ports, from the cycle the request (or
+memory response) is at its input to the cycle the answer is at its output.
+They hold in an otherwise idle home, with a credit on every channel the
+message needs, ready high on the memory port, a free tracker, and a line and
+tag that nothing else holds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - From, to
+     - Bound
+   * - Requests into the pipeline, over all ports, on distinct lines in random
+       sets with no eviction, each with its snoop filter update
+     - One per cycle, sustained, seen as request credits returned at one per
+       cycle
+   * - Bridge write request to its data-buffer grant
+     - 6 cycles
+   * - Request to its retry
+     - 6 cycles
+   * - Request that needs the lookup to its first message (snoop, completion,
+       or the data-buffer grant of a WriteBack)
+     - 9 cycles
+   * - Request to ``mem_arvalid``, when no snoop response must come first
+     - 9 cycles
+   * - Last write data flit to the completion, for a bridge write that holds
+       its line and sends no snoop
+     - 4 cycles
+   * - Memory R beat to its data flit
+     - 4 cycles
+   * - Retry to its credit grant, when the port's reserve tracker is free
+     - 6 cycles
+   * - End point of a transaction to the credit grant of the oldest refusal
+       that gets its tracker
+     - 6 cycles
+   * - Failing memory response to ``irq``
+     - 16 cycles
