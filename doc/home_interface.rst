@@ -771,6 +771,7 @@ give the bit positions in the port vector.
    * - [6:0]
      - index
      - Tracker number within its pool
+
 A snoop names the tracker by this identity. The memory AXI ID uses the same
 encoding, so it is 9 bits wide, because 128 home trackers, 128 bridge write
 trackers and 4 eviction trackers do not fit in 8.
@@ -1128,7 +1129,7 @@ line, the request takes its tracker and joins the tail of the line's wait
 chain. It does not read the snoop filter until its predecessor ends and it
 leads the chain. Requests on one line are therefore served one at a time in
 the order in which they entered the pipeline, with one exception given under
-`Victims`_.
+`Ways and victims`_.
 
 At the ports, that order is free between requests that arrive at different
 ports, and between the two request lanes of the I/O port, even when they
@@ -2033,9 +2034,8 @@ Where requests meet
      - Outcome
    * - Two requests on one line from different ports, in one cycle or a few
        cycles apart
-     - Served one at a time. The order is free, and a reference model takes
-       it from the order in which the transactions send their first message
-       for the line.
+     - Served one at a time, in an order the home chooses. A reference model
+       accepts either order.
    * - A snoop crossing a WriteBack of the same line (the agent is unique
        dirty and its WriteBack waits behind the snooping transaction)
      - The agent answers I with the dirty data, which goes to the snooping
@@ -2087,9 +2087,8 @@ Where requests meet
      - Either may be at the port first. The receiver matches grants to
        refusals in order and keeps a count of grants that came first.
    * - An acknowledge arriving with a new request on the same tag
-     - The acknowledge is applied first, in the same cycle or earlier than
-       the request is served. A request that arrives before the acknowledge
-       waits for it.
+     - The acknowledge counts first. A request that arrives before the
+       acknowledge of its tag waits for it.
    * - An acknowledge and a link reset
      - An acknowledge at ``io_rxrsp`` before the first cycle of the link
        reset is applied as sent. Every other bridge transaction is abandoned.
