@@ -202,3 +202,88 @@ change, in the specification, the home obligations or the RTL.
        leaves it out, and a fence bit clears when its write dies, in the same
        cycle that the abort marks every read fenced on it.
      - ``fence_drop_after_reenable``, ``dead_in_snapshot``, ``dead_in_age_row`` and ``dead_alloc_around_broadcast`` in ``order_engine_*``, the proofs ``formal_mkc_oe_age`` and ``formal_mkc_oe_fence`` of ``make formal``, and ``top_reenable_fence_mixed``
+
+Home node plan
+==============
+
+The plan of the directory home node was given, with the requirements and the
+bridge's fabric port specification, to a reviewer who had no part in it. The
+reviewer worked ordinary traffic, limits, errors and the budgets through it.
+The plan was changed as stated in the fix column, and *Mackerel home
+interface* describes the fixed design. None of the tests or runs named below
+exists yet. Each is planned and has not been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 8 35 32 20
+
+   * - Row
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - H1
+     - high
+     - Set S is full and its oldest way holds line V. The bridge sends W1
+       (write Y, Y in set S) and then W2 (write V), and W2 completes and
+       blocks V until its acknowledge. A CPU ReadShared of Y, ahead of W1 on
+       Y, picks V as victim and its eviction waits on V. W1 waits on the
+       ReadShared, which waits on the eviction, which waits on the
+       acknowledge of W2, which waits on W1.
+     - A victim is never a line with a transaction in the hazard CAM,
+       entries written in the same cycle counted. A request that finds no
+       victim or no eviction tracker gives its line to the next waiter and
+       goes behind it.
+     - Planned, not yet run: directed test ``home_h1_victim_blocked`` (this
+       sequence with one-way sets), and the message model ``home_message``
+       of ``make model`` with a victim line held blocked by the bridge
+   * - H2
+     - high
+     - Eight home trackers and four CPU ports leave three shared trackers
+       and one I/O reserve. Younger bridge writes W2 to W5 take all four and
+       wait for acknowledges that need W1, which was refused behind W5 and
+       never gets a tracker.
+     - Bridge writes get a pool of their own, at least as large as the
+       bridge's write tag count. Trackers past their acknowledge free
+       without waiting, so a refused write always gets one. Reads and
+       caching requests keep the shared pool with a reserve per port.
+     - Planned, not yet run: directed test ``home_h2_smallest_pools`` (the
+       smallest pools, every bridge write to one slice, strict order with
+       refusals), and ``home_message`` at the smallest pool sizes
+   * - H3
+     - high
+     - A CPU holds X dirty. The bridge's write-partial of X snoops it, and
+       the dirty data moves into the write's old line. The I/O link reset
+       comes before the completion, the write drops its data, and the dirty
+       line is lost.
+     - On a link reset a write that has snooped collects every response and
+       makes its snoop filter update, then rolls back as an abort would,
+       writing the old line when it is dirty.
+     - Planned, not yet run: directed test ``home_h3_link_reset_phases``
+       (the link reset in each phase of a snooping write, checked against
+       the reference model's line values), and ``home_message`` with the
+       link reset during a snooping write
+   * - H4
+     - medium
+     - A bridge write is acknowledged and its tag reused. Its memory B then
+       times out and the home sends a non-data completion on the tag, which
+       the bridge takes as the new write's completion and contains the
+       stream. A freed tracker would also route the late B to its next
+       transaction.
+     - A timeout after the requester has its answer is only logged as
+       fatal, with ``irq_fatal``. A timed-out tracker keeps its index and
+       line until its missing responses arrive and are dropped.
+     - Planned, not yet run: directed tests ``home_h4_missing_b_after_commit``,
+       ``home_h4_missing_r`` and ``home_h4_missing_snoop``, each followed by
+       reuse of the tag
+   * - H5
+     - medium
+     - Every caching request reads and writes the snoop filter once. With two
+       one-port banks and writes winning, alternating allocating misses reach
+       0.8 requests per cycle and random ones about 0.67, short of one per
+       cycle.
+     - Four banks by the two low set bits, update writes queued per bank and
+       written in free cycles, lookups forwarded from the queue.
+     - Planned, not yet run: directed test ``home_h5_alloc_throughput``
+       (allocating misses over random sets, reporting requests per cycle),
+       and the pipeline model ``home_pipeline`` of ``make model``
