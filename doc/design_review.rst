@@ -233,7 +233,7 @@ exists yet. Each is planned and has not been run.
      - A victim is never a line with a transaction in the hazard CAM,
        entries written in the same cycle counted. A request that finds no
        victim or no eviction tracker gives its line to the next waiter and
-       goes behind it.
+       goes to the tail of the line's wait chain.
      - Planned, not yet run: directed test ``home_h1_victim_blocked`` (this
        sequence with one-way sets), and the message model ``home_message``
        of ``make model`` with a victim line held blocked by the bridge

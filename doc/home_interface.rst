@@ -656,7 +656,8 @@ give the bit positions in the port vector.
      - 0 snoop response, 1 completion acknowledge
    * - [13]
      - shared
-     - Snoop response: 1 the agent keeps the line in S, 0 it is left in I
+     - Snoop response: 1 the agent keeps the line in S, 0 it is left in I.
+       Ignored in the response to a SnpOnce
    * - [12]
      - data
      - Snoop response: 1 snoop data follows on the data channel
@@ -797,9 +798,7 @@ credit.
 
 The home's tx credit counters are 8 bits per channel and port. The bridge
 hands out 8 per channel. A caching agent must hand out at least 1 and at most
-255 per channel. The home sends nothing without a credit, and it never needs
-a credit of one channel to free a credit of another, so a channel with fewer
-credits only lowers throughput.
+255 per channel. The home sends nothing without a credit.
 
 Obligations of a caching agent
 ------------------------------
@@ -844,8 +843,8 @@ The home gives the agent in return:
   holder.
 * Each retry is followed by exactly one credit grant, and a resend is always
   accepted.
-* At most one agent holds a line unique, and data handed to an agent is the
-  line's last written value (see `Serialization and the snoop filter`_).
+* At most one agent holds a line unique, and the data handed to an agent is
+  the line's latest value in the order of `Line order`_.
 * A snoop names a line the agent holds or has just given up, never a line the
   filter does not list for it, and never the requester's own line for its own
   request.
@@ -1494,16 +1493,16 @@ read through ``LOG_HEAD0`` to ``LOG_HEAD3`` and popped by ``LOG_POP``.
      - For a snoop or memory timeout, 1 when the requester already had its
        answer and nothing was sent
 
-A field whose valid bit is 0 reads zero. Every event source has one holding
+A field whose valid bit is 0 reads zero. Each event type has one holding
 register in front of the log, and the log takes one record per cycle from the
-sources in turn. Records of one type enter the log in event order, and the
+holding registers in turn. Records of one type enter the log in event order, and the
 order between types is free. A record is lost when its holding register is
 still full, or when the log is full. A lost record is counted in
 ``LOG_OVERFLOW`` and sets ``INT_STATUS`` bit 15, and it is still counted in
 ``COUNTER``. When no counter has saturated, the sum of the counters equals the
 records popped, plus those in the log, plus ``LOG_OVERFLOW``. No record is
-lost while the log has a free entry and events of one type are at least 16
-cycles apart.
+lost while the log has room for every waiting record and events of one type
+are at least 16 cycles apart.
 
 ``irq`` is high while any of bits 0 to 4, 8 to 11 and 15 of ``INT_STATUS &
 ~INT_MASK`` is set, and ``irq_fatal`` while any of bits 5 to 7 is set, each
