@@ -577,8 +577,21 @@ The home meets every obligation that section places on it, as follows.
   abandons every other transaction of the bridge before it returns its
   initial credits (see `Link reset of the I/O port`_).
 
-A write request's tag must be below ``IO_WRITE_TAGS``. Read requests may
-carry any tag.
+The home relies in turn on the bridge keeping the rules of that section. The
+requester model of the testbench checks and keeps them:
+
+* It consumes every message the home sends and returns its credit.
+* It sends the data flits of every granted write, beat 0 first, and exactly
+  one acknowledge for every completion, including writes it has aborted or
+  timed out.
+* It sends a request for a line only after every earlier operation of its own
+  on the line has finished (a write acknowledged, a read with all its data
+  in), so it never reads a line it holds blocked.
+* Its write tags are below ``IO_WRITE_TAGS``, and it reuses a tag only after
+  the tag's transaction has been answered (and acknowledged, for a write).
+  Read requests may carry any tag.
+* It resends each refused request, with reserved set, on the credit grant
+  that matches it in refusal order.
 
 Caching port
 ============
