@@ -804,10 +804,9 @@ After ``rst_n`` both sides hold zero credits. Each receiver then hands out its
 initial credits, one per cycle in which its credit output is high, and returns
 one for every message it takes. The home hands out 8 credits on each of its rx
 channels of every port (both request lanes, response and data of the I/O
-port, request, response and data of each CPU port), starting in cycle 1 after
-reset, and the I/O port's after each link reset once the port is clean (see
-`Link reset of the I/O port`_). A resend on a reserved credit takes no request
-credit.
+port, request, response and data of each CPU port), after reset and, on the
+I/O port, after each link reset, at the times given in `Resets`_. A resend on
+a reserved credit takes no request credit.
 
 The home's tx credit counters are 8 bits per channel and port. The bridge
 hands out 8 per channel. A caching agent must hand out at least 1 and at most
@@ -1255,8 +1254,7 @@ refusal list and grant count, sets every register to its reset value, empties
 the error log and clears every counter. Nothing that was in flight is answered
 after reset, and ``io_link_rst_n`` has no effect while ``rst_n`` is low.
 
-After reset the home writes every snoop filter way invalid, four sets per
-cycle. From cycle 1:
+After reset the home writes every snoop filter way invalid. From cycle 1:
 
 * ``apb_pready`` is high, so an APB access phase in cycle 1 completes in
   cycle 1 and reads reset values.
