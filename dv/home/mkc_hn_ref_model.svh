@@ -260,6 +260,8 @@ class mkc_hn_ref_line;
   mkc_hn_ref_data_t   memory = '0;
   mkc_hn_ref_poison_t memory_poison = '0;
   mkc_hn_ref_mask_t   memory_known = '0;
+  mkc_hn_ref_poison_t poison_allowed = '0;  // chunks the testbench broke inside the home
+  longint             emptied = -1_000_000;  // last cycle the presence vector became empty
   mkc_hn_ref_run      run;
   mkc_hn_ref_txn      waiting[$];
   bit                 burst_open;
@@ -755,6 +757,36 @@ class mkc_hn_ref_model;
     coherence.memory_written(line, data, '1, 0);
   endfunction
 
+  // Chunks of a line that may leave the home poisoned, with any data, because the
+  // testbench broke them in the data buffer. Zero ends the allowance.
+  function void allow_poison(longint line, mkc_hn_ref_poison_t chunks);
+    mkc_hn_ref_line entry = line_of(line);
+    entry.poison_allowed = chunks;
+  endfunction
+
+  function mkc_hn_ref_mask_t chunk_bytes(mkc_hn_ref_poison_t chunks);
+    mkc_hn_ref_mask_t bytes = '0;
+    for (int chunk = 0; chunk < CHUNKS; chunk++) begin
+      if (chunks[chunk]) bytes[8*chunk+:8] = 8'hFF;
+    end
+    return bytes;
+  endfunction
+
+  // Compares one flit with its source, leaving out chunks the testbench broke.
+  function void check_flit(string what, longint line, int row, int status, mkc_hn_ref_data_t data,
+                           mkc_hn_ref_poison_t poison, mkc_hn_ref_data_t expected,
+                           mkc_hn_ref_poison_t expected_poison);
+    mkc_hn_ref_poison_t broken = poison_row(line_of(line).poison_allowed, row);
+    mkc_hn_ref_mask_t compared = mask_row(~chunk_bytes(line_of(line).poison_allowed), row);
+    mkc_hn_ref_poison_t poison_seen = poison_row(poison, 0);
+    if (status == 0 && data_differs(data, expected, compared)) begin
+      fail($sformatf("%s data differs from its source", what));
+    end
+    if (status < 2 && ((poison_seen ^ expected_poison) & ~broken) != 0) begin
+      fail($sformatf("%s poison %b, expected %b", what, poison_seen, expected_poison));
+    end
+  endfunction
+
   function void expect_events(mkc_hn_ref_event_e kind, int count);
     possible_count[kind] += count;
   endfunction
@@ -1076,7 +1108,7 @@ class mkc_hn_ref_model;
     foreach (lines[other]) begin
       mkc_hn_ref_line candidate = lines[other];
       if (set_of(other) != set) continue;
-      if (candidate.holders != 0) used++;
+      if (candidate.holders != 0 || candidate.emptied + settings.free_lag >= cycle) used++;
       else if (candidate.run != null && candidate.run.txn() != null
                && candidate.run.txn().op inside {OP_READ_SHARED, OP_READ_UNIQUE, OP_CLEAN_UNIQUE}
                && !candidate.run.answered)
@@ -1140,12 +1172,12 @@ class mkc_hn_ref_model;
     coherence.snoop_answered(port, run.line, kind, shared, data);
     case (kind)
       CHI_SNP_SHARED: begin
-        if (!shared) entry.holders[port] = 0;
+        if (!shared) drop_holder(entry, port);
         entry.owner = -1;
         entry.owner_dirty = 0;
       end
       CHI_SNP_UNIQUE: begin
-        entry.holders[port] = 0;
+        drop_holder(entry, port);
         if (entry.owner == port) begin
           entry.owner = -1;
           entry.owner_dirty = 0;
@@ -1243,15 +1275,14 @@ class mkc_hn_ref_model;
       fail($sformatf("%s: %s status %0d, expected %0d", txn.describe(), what, header.status, status
            ));
     end
-    if (status == 0 && ((data ^ expected) & row_bits()) != '0) begin
-      fail($sformatf("%s: %s data differs from its source", txn.describe(), what));
-    end
-    if (status < 2 && poison_row(poison, 0) != expected_poison) begin
-      fail($sformatf("%s: %s poison %b, expected %b", txn.describe(), what, poison, expected_poison
-           ));
-    end
+    check_flit($sformatf("%s: %s", txn.describe(), what), txn.line, row, status, data, poison,
+               expected, expected_poison);
     if (status == 0 && !entry.incoherent) begin
-      mkc_hn_ref_mask_t known = entry.value_known & row_bytes(row);
+      mkc_hn_ref_mask_t known = entry.value_known & row_bytes(
+          row
+      ) & ~chunk_bytes(
+          entry.poison_allowed
+      );
       if (data_differs(data_place(data, row), entry.value, known)) begin
         fail($sformatf("%s: %s is not the line's latest value", txn.describe(), what));
       end
@@ -1295,7 +1326,7 @@ class mkc_hn_ref_model;
     run.answered = 1;
     txn.answered = 1;
     if (failed) begin
-      entry.holders[txn.port] = 0;
+      drop_holder(entry, txn.port);
       coherence.denied(txn.port, txn.line);
       return;
     end
@@ -1440,8 +1471,13 @@ class mkc_hn_ref_model;
     try_end(run);
   endfunction
 
-  function void remove_holder(mkc_hn_ref_line entry, int agent);
+  function void drop_holder(mkc_hn_ref_line entry, int agent);
+    if (entry.holders == agent_bit(agent)) entry.emptied = cycle;
     entry.holders[agent] = 0;
+  endfunction
+
+  function void remove_holder(mkc_hn_ref_line entry, int agent);
+    drop_holder(entry, agent);
     if (entry.owner == agent) begin
       entry.owner = -1;
       entry.owner_dirty = 0;
@@ -1521,6 +1557,7 @@ class mkc_hn_ref_model;
     end
     if (status != 0) fail($sformatf("%s: completion status %0d", txn.describe(), status));
     if (txn.flow == FLOW_IO_WRITE) begin
+      if (entry.holders != 0) entry.emptied = cycle;
       entry.holders = '0;
       entry.owner = -1;
       entry.owner_dirty = 0;
@@ -1588,15 +1625,14 @@ class mkc_hn_ref_model;
       fail($sformatf("%s: %s status %0d, expected %0d", txn.describe(), what, header.status, status
            ));
     end
-    if (status == 0 && ((data ^ expected) & row_bits()) != '0) begin
-      fail($sformatf("%s: %s data differs from its source", txn.describe(), what));
-    end
-    if (status < 2 && poison_row(poison, 0) != expected_poison) begin
-      fail($sformatf("%s: %s poison %b, expected %b", txn.describe(), what, poison, expected_poison
-           ));
-    end
+    check_flit($sformatf("%s: %s", txn.describe(), what), txn.line, row, status, data, poison,
+               expected, expected_poison);
     if (status == 0 && txn.flow != FLOW_NO_SNOOP_READ && !entry.incoherent) begin
-      mkc_hn_ref_mask_t known = entry.value_known & row_bytes(row);
+      mkc_hn_ref_mask_t known = entry.value_known & row_bytes(
+          row
+      ) & ~chunk_bytes(
+          entry.poison_allowed
+      );
       if (data_differs(data_place(data, row), entry.value, known)) begin
         fail($sformatf("%s: %s is not the line's latest value", txn.describe(), what));
       end
@@ -1858,30 +1894,21 @@ class mkc_hn_ref_model;
     if (last != (row == rows - 1))
       fail($sformatf("W of tracker %s: WLAST wrong on beat %0d", id_name(record.id), row));
     if (record.run != null && write_content(record.run, expected, strobe, poison)) begin
-      if (mask_row(strobe, row) != mask_row(mask_place(strb, 0), 0)) begin
-        fail($sformatf(
-             "line 0x%0h: W row %0d strobes %h, expected %h",
-             record.line,
-             row,
-             strb,
-             mask_row(
-                 strobe, row
-             )
-             ));
+      mkc_hn_ref_poison_t broken = poison_row(entry.poison_allowed, row);
+      mkc_hn_ref_mask_t strobe_seen = mask_row(mask_place(strb, 0), 0);
+      mkc_hn_ref_mask_t strobe_expected = mask_row(strobe, row);
+      mkc_hn_ref_mask_t compared = strobe & row_bytes(row) & ~chunk_bytes(entry.poison_allowed);
+      mkc_hn_ref_poison_t poison_seen = poison_row(user, 0);
+      mkc_hn_ref_poison_t poison_expected = poison_row(poison, row);
+      string where = $sformatf("line 0x%0h: W row %0d", record.line, row);
+      if (strobe_seen != strobe_expected) begin
+        fail($sformatf("%s strobes %h, expected %h", where, strobe_seen, strobe_expected));
       end
-      if (data_differs(data_place(data, row), expected, strobe & row_bytes(row))) begin
-        fail($sformatf("line 0x%0h: W row %0d data is not the expected line", record.line, row));
+      if (data_differs(data_place(data, row), expected, compared)) begin
+        fail($sformatf("%s data is not the expected line", where));
       end
-      if (poison_row(user, 0) != poison_row(poison, row)) begin
-        fail($sformatf(
-             "line 0x%0h: W row %0d poison %b, expected %b",
-             record.line,
-             row,
-             user,
-             poison_row(
-                 poison, row
-             )
-             ));
+      if (((poison_seen ^ poison_expected) & ~broken) != 0) begin
+        fail($sformatf("%s poison %b, expected %b", where, poison_seen, poison_expected));
       end
     end else if (record.run != null) begin
       fail($sformatf("line 0x%0h: W row %0d before its data is known", record.line, row));
