@@ -5,7 +5,7 @@
 //   granted(agent, line, state, data, poison, data_valid)   read data handed out
 //   upgraded(agent, line)                                   CleanUnique completed OK
 //   release_requested(agent, line)                          WriteBack or Evict accepted
-//   released(agent, line, writeback, written, data)         WriteBack or Evict completed
+//   released(agent, line, written, data)                    WriteBack or Evict completed
 //   denied(agent, line)                                     read answered with non-data error
 //   snooped(agent, line)                                    snoop at the agent's port
 //   snoop_answered(agent, line, kind, shared, data)         snoop response taken
@@ -138,8 +138,7 @@ class mkc_hn_coherence;
     entry.releasing[agent] = 1;
   endfunction
 
-  function void released(int agent, longint line, bit writeback, bit written,
-                         mkc_hn_ref_data_t data);
+  function void released(int agent, longint line, bit written, mkc_hn_ref_data_t data);
     mkc_hn_coh_line entry = line_of(line);
     if (written) begin
       bit changed = differs(data, entry.copy[agent], '1);

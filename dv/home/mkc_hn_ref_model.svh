@@ -42,8 +42,10 @@
 //   mem_b(id, resp)                      B handshake
 //
 //   memory_preload(line, data, poison)   memory contents the testbench set up
-//   log_record(record)                   a record popped from the error log
+//   allow_poison(line, chunks)           chunks broken in the data buffer by the testbench
 //   expect_events(type, count)           events the testbench causes inside the home
+//   log_record(record)                   a record popped from the error log
+//   check_counter(type, value)           a COUNTER register read back
 //   final_check()                        end of test, traffic drained
 //
 // errors and first_error count and name the faults found. Faults of a requester
@@ -152,7 +154,6 @@ endclass
 
 // One request, from the port until its last message.
 class mkc_hn_ref_txn;
-  int               uid;
   int               port;
   mkc_hn_ref_op_e   op;
   int               tag;
@@ -171,7 +172,6 @@ class mkc_hn_ref_txn;
   mkc_hn_ref_poison_t new_poison = '0;
   bit               answered;  // its tag carries no more answers
   bit               acked;
-  bit               commit;
   bit               finished;
   bit               abandoned;
   mkc_hn_ref_run    run;
@@ -202,11 +202,9 @@ endclass
 // One transaction holding a line. Until a message names the request, every
 // waiting request that fits the messages seen so far stays a candidate.
 class mkc_hn_ref_run;
-  int                 uid;
   longint             line;
   int                 id = -1;
   mkc_hn_ref_txn      candidates[$];
-  longint             started;
   bit [7:0]           snooped = '0;
   bit [7:0]           responded = '0;
   bit [7:0]           data_announced = '0;
@@ -249,7 +247,6 @@ class mkc_hn_ref_run;
 endclass
 
 class mkc_hn_ref_line;
-  longint             line;
   bit [7:0]           holders = '0;
   int                 owner = -1;  // unique bit set for this agent
   bit                 owner_dirty;  // the home knows the owner's copy is newer than memory
@@ -272,7 +269,6 @@ class mkc_hn_ref_burst;
   longint         line;
   bit             write;
   int             beats;
-  bit             done;
   mkc_hn_ref_run  run;
   mkc_hn_ref_mask_t written = '0;
   bit             read_failed;
@@ -301,8 +297,6 @@ class mkc_hn_ref_model;
   mkc_hn_ref_burst    reads[int][$];
   mkc_hn_ref_burst    writes[$];  // AW order
   mkc_hn_ref_burst    b_waits[int][$];
-  int                 txn_count;
-  int                 run_count;
 
   int                 expected_count[MKC_HN_REF_EVENT_TYPES];
   int                 possible_count[MKC_HN_REF_EVENT_TYPES];  // may or may not happen
@@ -352,7 +346,6 @@ class mkc_hn_ref_model;
   function mkc_hn_ref_line line_of(longint line);
     if (!lines.exists(line)) begin
       mkc_hn_ref_line entry = new();
-      entry.line = line;
       lines[line] = entry;
     end
     return lines[line];
@@ -495,9 +488,7 @@ class mkc_hn_ref_model;
   function mkc_hn_ref_run new_run(longint line);
     mkc_hn_ref_run run = new();
     mkc_hn_ref_line entry = line_of(line);
-    run.uid = run_count++;
     run.line = line;
-    run.started = cycle;
     entry.run = run;
     return run;
   endfunction
@@ -725,7 +716,6 @@ class mkc_hn_ref_model;
     mkc_hn_ref_line saved[longint];
     foreach (lines[line]) begin
       mkc_hn_ref_line entry = new();
-      entry.line = line;
       entry.memory = lines[line].memory;
       entry.memory_poison = lines[line].memory_poison;
       entry.memory_known = lines[line].memory_known;
@@ -794,7 +784,6 @@ class mkc_hn_ref_model;
   // REQUESTS
   function mkc_hn_ref_txn new_txn(int port, mkc_hn_ref_op_e op, int tag, longint line, bit resend);
     mkc_hn_ref_txn txn = new();
-    txn.uid = txn_count++;
     txn.port = port;
     txn.op = op;
     txn.tag = tag;
@@ -1449,14 +1438,14 @@ class mkc_hn_ref_model;
                "%s: completion status %0d, B gave %0d", txn.describe(), status, run.b_status));
         end
         remove_holder(entry, txn.port);
-        coherence.released(txn.port, txn.line, 1, run.wb_rows == rows, run.wb_data);
+        coherence.released(txn.port, txn.line, run.wb_rows == rows, run.wb_data);
       end
       FLOW_EVICT, FLOW_RELEASE_ONLY: begin
         if (status != 0) fail($sformatf("%s: completion status %0d", txn.describe(), status));
         if (run.dbgrant)
           fail($sformatf("%s: non-holder given a data-buffer grant", txn.describe()));
         remove_holder(entry, txn.port);
-        coherence.released(txn.port, txn.line, txn.op == OP_WRITE_BACK, 0, '0);
+        coherence.released(txn.port, txn.line, 0, '0);
       end
       default: begin
         fail($sformatf("%s: answered with a completion in flow %s", txn.describe(), txn.flow.name()
@@ -1577,7 +1566,6 @@ class mkc_hn_ref_model;
     end
     run = txn.run;
     txn.acked = 1;
-    txn.commit = ack.commit;
     run.acked = 1;
     run.commit = ack.commit;
     forget_tag(txn);

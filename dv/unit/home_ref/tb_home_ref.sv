@@ -510,12 +510,17 @@ module tb_home_ref;
 
   // RUN
   initial begin
-    int widths[2] = '{512, 256};
-    int legal_passed = 0;
-    int legal_failed = 0;
-    int rejected = 0;
-    int missed = 0;
+    int widths[2];
+    int legal_passed;
+    int legal_failed;
+    int rejected;
+    int missed;
     mkc_hn_ref_script s;
+    widths = '{512, 256};
+    legal_passed = 0;
+    legal_failed = 0;
+    rejected = 0;
+    missed = 0;
     foreach (widths[w]) begin
       for (int flow = 0; flow < NUM_FLOWS; flow ++) begin
         s = run_flow(flow, widths[w], 0);
