@@ -589,7 +589,8 @@ requester model of the testbench checks and keeps them:
   in), so it never reads a line it holds blocked.
 * Its write tags are below ``IO_WRITE_TAGS``, and it reuses a tag only after
   the tag's transaction has been answered (and acknowledged, for a write).
-  Read requests may carry any tag.
+  Its read tags are ``IO_WRITE_TAGS`` or above, so a read and a write never
+  carry the same tag value.
 * It resends each refused request, with reserved set, on the credit grant
   that matches it in refusal order.
 
@@ -883,6 +884,9 @@ output, and issues no exclusive access.
   been taken. AXI orders nothing between a write and a later read of one
   address with another ID, so the home keeps this order itself.
 * ``mem_rready`` and ``mem_bready`` may be low for any number of cycles.
+* After a B with SLVERR or DECERR the contents of the line in memory are not
+  specified, and neither are those of a line whose write was open when
+  ``rst_n`` was asserted.
 
 Flows
 =====
@@ -978,6 +982,9 @@ Caching requests
      - Completion, no grant
      - Completion
 
+The data or completion that answers a ReadUnique or a CleanUnique goes out
+only after every SnpUnique response of the transaction has arrived.
+
 A ReadUnique (or CleanUnique from a non-holder) whose other holders are all
 in S issues its memory read without waiting for the snoop responses. When
 another agent is unique, the read is issued only after that owner's response,
@@ -1004,6 +1011,10 @@ with.
 * With any flit at non-data error, the line is not granted. The agent must not
   keep it, and the filter does not list the requester. Other holders are
   updated by their responses as usual. The state field of such a flit is 0.
+* Every other flit of the line carries the state the line is granted in if no
+  flit has a non-data error. A flit can leave before the status of the other
+  row is known, so its state field does not tell the agent that the line is
+  granted. The agent decides once every flit of the line is in.
 * A CleanUnique completed with a non-data error leaves the requester in S.
 * A WriteBack or Evict completion with any status ends the agent's hold on the
   line.
@@ -1147,7 +1158,7 @@ ports, and between the two request lanes of the I/O port, even when they
 arrive in different cycles. Serialization holds whatever the order: no two
 transactions on a line are in flight at once. A transaction's end point is in
 the last column of its flow table, and the next transaction on the line sends
-nothing for the line before that point. A bridge write that waits in a chain
+nothing for the line in that cycle or before it. A bridge write that waits in a chain
 has already had its grant and may have sent its data.
 
 A bridge request that carries a tag whose acknowledge the home has not yet
@@ -1319,7 +1330,9 @@ cycle 1 after the link reset at the earliest and cycle 16 at the latest.
        and their data is dropped
      - Last response or R beat, or at once when none is outstanding
 
-A write that has snooped keeps going because a snoop may have moved the only
+Snoops are sent from the lookup, so a write that holds its line has already
+queued every snoop it needs, and each of them goes out even during the link
+reset. A write that has snooped keeps going because a snoop may have moved the only
 dirty copy of the line into its old line, and dropping it would lose that
 data. A link reset that begins while the port still rolls back an earlier one
 adds nothing, because every bridge transaction is already being abandoned.
@@ -1388,7 +1401,8 @@ logged. Poison is never an error of the home. Events are counted as follows:
   partial write) are not checked.
 * ``ERR_SF_DED`` and ``EVT_SF_SEC`` once per lookup that reads the bad way.
 * ``EVT_DATA_POISON`` once per line of bridge write data, WriteBack data or
-  snoop data that arrives with a poison bit set.
+  snoop data that arrives with a poison bit set, whether or not the chunk has
+  a masked byte.
 * A timeout once per tracker and phase.
 
 Unexpected messages
