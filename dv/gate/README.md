@@ -22,7 +22,7 @@ The stock ASAP7 cell models cannot be used in Verilator. Their flops are UDP tab
 Some parts of the RTL runs are left out:
 
 - The bound checkers, the read probe and the RAM injection hooks are not built, because they bind to RTL module and signal names that the netlist does not keep.
-- Tests that force a register or read a checker's hit count by its RTL name are built only when `MKC_TB_RTL_NAMES` is defined, as the RAM injection tests are only with `MKC_TB_RAM_INJECT`. The gate-level build defines neither, so such a test fails at once on a netlist and is not run.
+- The forces on registers and the reads of checker hit counts by RTL name are compiled only when `MKC_TB_RTL_NAMES` is defined, as the RAM injection code is only with `MKC_TB_RAM_INJECT`. The gate-level build defines neither, so a test that needs them fails at once on a netlist and is not run.
 - Only the data width can be seen at the ports. The script checks it against the configuration, but a netlist with other tracker or stream counts is not detected before the run.
 
 ## X from reset
