@@ -36,6 +36,7 @@ rtl/units/mkc_fp_tx_data.sv
 rtl/units/mkc_fp_rx.sv
 rtl/units/mkc_fp_retry_queue.sv
 rtl/units/mkc_fabric_port.sv
+rtl/units/mkc_cu_lookup.sv
 rtl/units/mkc_cu_deadlines.sv
 rtl/units/mkc_containment.sv
 rtl/units/mkc_regs.sv

@@ -5,7 +5,8 @@ module mkc_containment_checker
 #(
   parameter int unsigned NUM_WR_TRACKERS = 64,
   parameter int unsigned NUM_RD_TRACKERS = 96,
-  parameter int unsigned NUM_STREAMS     = 32
+  parameter int unsigned NUM_STREAMS     = 32,
+  parameter int unsigned NUM_SOURCES     = 11
 ) (
   input logic                       clk,
   input logic                       rst_n,
@@ -30,7 +31,19 @@ module mkc_containment_checker
   input logic [NUM_STREAMS-1:0]     rt_cu_stream_busy,
   input logic                       log_push,
   input logic                       log_lost,
-  input logic                       irq
+  input logic                       irq,
+
+  // ERROR LOG
+  input mkc_line_addr_t             oe_all_wr_line_addr [NUM_WR_TRACKERS],
+  input mkc_line_addr_t             oe_all_rd_line_addr [NUM_RD_TRACKERS],
+  input mkc_idx_event_t             rt_cu_row_check,
+  input mkc_err_event_t             event_q [NUM_SOURCES],
+  input logic [NUM_SOURCES-1:0]     hold_valid,
+  input logic [NUM_SOURCES-1:0]     hold_load,
+  input logic [NUM_SOURCES-1:0]     hold_take,
+  input logic [NUM_SOURCES-1:0]     hold_lost,
+  input logic [NUM_SOURCES-1:0]     event_lost,
+  input mkc_err_record_t            log_record
 );
 
   localparam int unsigned WR_PTR_W = $clog2(NUM_WR_TRACKERS);
@@ -220,6 +233,143 @@ module mkc_containment_checker
     end
   end
 
+  // RECORD LINES
+  // Every record reaches the log with the line its tracker held in the cycle after the event,
+  // or for a read buffer error in the cycle after its row check. The expected line is taken
+  // here from the engine's arrays, apart from the unit's own lookups.
+  localparam int unsigned FE_BASE = FAIL_PORTS;
+  localparam int unsigned RT_BASE = FE_BASE + FE_ERR_PORTS + WT_ERR_PORTS;
+  localparam int unsigned FP_BASE = RT_BASE + RT_ERR_PORTS;
+  localparam int unsigned FE_RANGE_PORT = FE_BASE + 2;
+  localparam int unsigned RT_ECC_PORT = RT_BASE + 1;
+
+  mkc_line_addr_t row_line_q [3];
+  mkc_line_addr_t expected_line [NUM_SOURCES];
+  mkc_line_addr_t held_line_q [NUM_SOURCES];
+  mkc_line_addr_t taken_line;
+
+  always_ff @(posedge clk) begin
+    if (rt_cu_row_check.valid) begin
+      row_line_q[0] <= oe_all_rd_line_addr[rt_cu_row_check.tag[RD_PTR_W-1:0]];
+    end
+    row_line_q[1] <= row_line_q[0];
+    row_line_q[2] <= row_line_q[1];
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+      logic writes;
+      logic reads;
+      writes = (p < RT_BASE && p != FE_RANGE_PORT) || p >= FP_BASE;
+      reads  = p >= RT_BASE;
+      expected_line[p] = '0;
+      if (event_q[p].tag_valid && !event_q[p].is_read && writes) begin
+        expected_line[p] = oe_all_wr_line_addr[event_q[p].tag[WR_PTR_W-1:0]];
+      end else if (event_q[p].tag_valid && event_q[p].is_read && reads) begin
+        expected_line[p] = (p == RT_ECC_PORT) ? row_line_q[2]
+                                              : oe_all_rd_line_addr[event_q[p].tag[RD_PTR_W-1:0]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+      if (hold_load[p]) begin
+        held_line_q[p] <= expected_line[p];
+      end
+    end
+  end
+
+  always_comb begin
+    taken_line = '0;
+    for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+      if (hold_take[p]) begin
+        taken_line = held_line_q[p];
+      end
+    end
+  end
+
+  property p_record_line;
+    @(posedge clk) disable iff (!rst_n) log_push |-> log_record.line_addr == taken_line;
+  endproperty
+  assert property (p_record_line)
+  else $error("log record line 0x%0h, its tracker held 0x%0h", log_record.line_addr, taken_line);
+
+  // LINE WINDOWS
+  // The unit may read a write line as late as two cycles after the event stage for a failure,
+  // a corrected flit or device poison. Every such tracker must keep its line that long,
+  // whether or not the lookup was late this time.
+  localparam int unsigned WT_BASE = FE_BASE + FE_ERR_PORTS;
+  localparam int unsigned WINDOW = 2;
+
+  for (genvar p = 0; p < WT_BASE; p++) begin : g_window
+    logic           window_valid_q [WINDOW];
+    mkc_idx_t       window_tag_q   [WINDOW];
+    mkc_line_addr_t window_line_q  [WINDOW];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int unsigned k = 0; k < WINDOW; k++) begin
+          window_valid_q[k] <= 1'b0;
+        end
+      end else begin
+        window_valid_q[0] <= event_q[p].valid && event_q[p].tag_valid && !event_q[p].is_read
+                             && p != FE_RANGE_PORT;
+        window_tag_q[0]   <= event_q[p].tag;
+        window_line_q[0]  <= expected_line[p];
+        for (int unsigned k = 1; k < WINDOW; k++) begin
+          window_valid_q[k] <= window_valid_q[k-1];
+          window_tag_q[k]   <= window_tag_q[k-1];
+          window_line_q[k]  <= window_line_q[k-1];
+        end
+      end
+    end
+
+    for (genvar k = 0; k < WINDOW; k++) begin : g_stage
+      always @(posedge clk) begin
+        if (rst_n && window_valid_q[k]) begin
+          assert (oe_all_wr_line_addr[window_tag_q[k][WR_PTR_W-1:0]] == window_line_q[k])
+          else
+            $error(
+                "source %0d: write tracker %0d changed its line %0d cycles after the event stage",
+                p,
+                window_tag_q[k],
+                k + 1
+            );
+        end
+      end
+    end
+  end
+
+  // RECORD BALANCE
+  // Every event of the event stage is pushed into the log, lost, or still held.
+  longint events_total;
+  longint pushed_total;
+  longint lost_total;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events_total = 0;
+      pushed_total = 0;
+      lost_total   = 0;
+    end else begin
+      assert (events_total == pushed_total + lost_total + longint'($countones(hold_valid)))
+      else
+        $error(
+            "%0d events, but %0d pushed, %0d lost and %0d held",
+            events_total,
+            pushed_total,
+            lost_total,
+            $countones(hold_valid)
+        );
+      for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+        events_total += longint'(event_q[p].valid);
+      end
+      pushed_total += longint'(log_push);
+      lost_total += longint'($countones(hold_lost)) + longint'($countones(event_lost));
+    end
+  end
+
   // COVER POINTS
   mkc_stream_state_e state_last_q [NUM_STREAMS];
   logic [4:0]        moved;   // the five stream transitions, in the order of the covers below
@@ -286,7 +436,8 @@ endmodule
 bind mkc_containment mkc_containment_checker #(
   .NUM_WR_TRACKERS (NUM_WR_TRACKERS),
   .NUM_RD_TRACKERS (NUM_RD_TRACKERS),
-  .NUM_STREAMS     (NUM_STREAMS)
+  .NUM_STREAMS     (NUM_STREAMS),
+  .NUM_SOURCES     (NUM_SOURCES)
 ) u_checker (
   .clk             (clk),
   .rst_n           (rst_n),
@@ -310,6 +461,16 @@ bind mkc_containment mkc_containment_checker #(
   .rg_cu_cmd       (rg_cu_cmd),
   .rt_cu_stream_busy (rt_cu_stream_busy),
   .log_push        (log_push),
-  .log_lost        (|hold_lost),
-  .irq             (irq)
+  .log_lost        (|(hold_lost | event_lost)),
+  .irq             (irq),
+  .oe_all_wr_line_addr (oe_all_wr_line_addr),
+  .oe_all_rd_line_addr (oe_all_rd_line_addr),
+  .rt_cu_row_check (rt_cu_row_check),
+  .event_q         (event_q),
+  .hold_valid      (hold_valid),
+  .hold_load       (hold_load),
+  .hold_take       (hold_take),
+  .hold_lost       (hold_lost),
+  .event_lost      (event_lost),
+  .log_record      (log_record)
 );

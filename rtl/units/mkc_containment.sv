@@ -59,13 +59,13 @@ module mkc_containment
 
   localparam int unsigned NUM_SOURCES = FAIL_PORTS + FE_ERR_PORTS + WT_ERR_PORTS
                                         + RT_ERR_PORTS + FP_ERR_PORTS;
-  localparam int unsigned SOURCE_W = $clog2(NUM_SOURCES);
   localparam int unsigned LOG_DEPTH = 16;
   localparam int unsigned LOG_LEVEL_W = $clog2(LOG_DEPTH + 1);
   localparam int unsigned DEADLINE_W = TIMEOUT_W + 2;
   localparam int unsigned WR_PTR_W = $clog2(NUM_WR_TRACKERS);
   localparam int unsigned RD_PTR_W = $clog2(NUM_RD_TRACKERS);
   localparam int unsigned EVENT_SUM_W = $clog2(NUM_SOURCES + 1);
+  localparam int unsigned LOST_SUM_W = $clog2(2 * NUM_SOURCES + 1);
   localparam int unsigned STREAM_IDX_W = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
 
   typedef logic [DEADLINE_W-1:0] deadline_t;
@@ -81,6 +81,8 @@ module mkc_containment
   // EVENT COLLECTION
   // Failures are logged like any other error, so every source becomes one event port.
   mkc_err_event_t events[NUM_SOURCES];
+  mkc_stream_t    fp_wr_stream [FP_ERR_PORTS];
+  mkc_stream_t    fp_rd_stream [FP_ERR_PORTS];
 
   always_comb begin
     for (int unsigned p = 0; p < FAIL_PORTS; p++) begin
@@ -105,10 +107,30 @@ module mkc_containment
       events[FAIL_PORTS+FE_ERR_PORTS+WT_ERR_PORTS+RT_ERR_PORTS+p] = fp_cu_err[p];
       if (fp_cu_err[p].tag_valid) begin
         events[FAIL_PORTS + FE_ERR_PORTS + WT_ERR_PORTS + RT_ERR_PORTS + p].stream =
-          fp_cu_err[p].is_read ? oe_all_rd_stream[fp_cu_err[p].tag[RD_PTR_W-1:0]]
-                               : oe_all_wr_stream[fp_cu_err[p].tag[WR_PTR_W-1:0]];
+          fp_cu_err[p].is_read ? fp_rd_stream[p] : fp_wr_stream[p];
       end
     end
+  end
+
+  // FABRIC PORT STREAMS
+  for (genvar p = 0; p < FP_ERR_PORTS; p++) begin : g_fp_stream
+    mkc_cu_lookup #(
+      .NUM_ENTRIES (NUM_WR_TRACKERS),
+      .WIDTH       ($bits(mkc_stream_t))
+    ) u_write_stream (
+      .entries_i (oe_all_wr_stream),
+      .index_i   (fp_cu_err[p].tag[WR_PTR_W-1:0]),
+      .entry_o   (fp_wr_stream[p])
+    );
+
+    mkc_cu_lookup #(
+      .NUM_ENTRIES (NUM_RD_TRACKERS),
+      .WIDTH       ($bits(mkc_stream_t))
+    ) u_read_stream (
+      .entries_i (oe_all_rd_stream),
+      .index_i   (fp_cu_err[p].tag[RD_PTR_W-1:0]),
+      .entry_o   (fp_rd_stream[p])
+    );
   end
 
   // FAILURES THIS CYCLE
@@ -135,7 +157,9 @@ module mkc_containment
   logic [NUM_WR_TRACKERS-1:0] abort_done;
   logic [NUM_WR_TRACKERS-1:0] abort_pick_req;
   logic                       abort_pick_valid;
+  logic [NUM_WR_TRACKERS-1:0] abort_pick_onehot;
   logic [WR_PTR_W-1:0]        abort_pick_index;
+  mkc_stream_t                abort_pick_stream;
   mkc_abort_t                 abort_q;
 
   assign abort_done      = abort_q.valid ? (NUM_WR_TRACKERS'(1) << abort_q.tag) : '0;
@@ -147,9 +171,16 @@ module mkc_containment
   ) u_abort_pick (
     .req_i    (abort_pick_req),
     .valid_o  (abort_pick_valid),
-    .onehot_o (),
+    .onehot_o (abort_pick_onehot),
     .index_o  (abort_pick_index)
   );
+
+  always_comb begin
+    abort_pick_stream = '0;
+    for (int unsigned t = 0; t < NUM_WR_TRACKERS; t++) begin
+      abort_pick_stream |= oe_all_wr_stream[t] & {$bits(mkc_stream_t) {abort_pick_onehot[t]}};
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,7 +191,7 @@ module mkc_containment
       abort_q.valid   <= abort_pick_valid;
       if (abort_pick_valid) begin
         abort_q.tag    <= mkc_idx_t'(abort_pick_index);
-        abort_q.stream <= oe_all_wr_stream[abort_pick_index];
+        abort_q.stream <= abort_pick_stream;
       end
     end
   end
@@ -357,68 +388,107 @@ module mkc_containment
     assign cu_rg_err_count[s] = count_q;
   end
 
-  // LINE CAPTURE
-  // The line address is taken from the engine's arrays one cycle after the event, while
-  // the tracker still holds the line op, and travels with the record. A write line
-  // allocated in the event cycle is in the array by then. The read buffer error comes
-  // too late for that, since its tag may be reused right after the last beat, so its
-  // line is taken from the row announcement and delayed to match.
-  mkc_line_addr_t event_line [NUM_SOURCES];
+  // SOURCE KINDS
+  // A source names a write tracker, a read tracker or, at the fabric port, either. The read
+  // buffer error takes its line from the row check instead.
+  function automatic logic [NUM_SOURCES-1:0] write_source_mask();
+    logic [NUM_SOURCES-1:0] mask;
+    for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+      mask[p] = (p < RT_BASE && p != FE_RANGE_PORT) || p >= FP_BASE;
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [NUM_SOURCES-1:0] read_source_mask();
+    logic [NUM_SOURCES-1:0] mask;
+    for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+      mask[p] = p >= RT_BASE && p != RT_ECC_PORT;
+    end
+    return mask;
+  endfunction
+
+  // Protocol errors may name a tracker that retires in the event cycle, so their write line
+  // must be read in the event stage.
+  function automatic logic [NUM_SOURCES-1:0] early_write_mask();
+    logic [NUM_SOURCES-1:0] mask;
+    for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+      mask[p] = p == WT_BASE || p >= FP_BASE;
+    end
+    return mask;
+  endfunction
+
+  localparam logic [NUM_SOURCES-1:0] WRITE_SOURCES = write_source_mask();
+  localparam logic [NUM_SOURCES-1:0] READ_SOURCES = read_source_mask();
+  localparam logic [NUM_SOURCES-1:0] EARLY_WRITE_SOURCES = early_write_mask();
+  localparam logic [NUM_SOURCES-1:0] STAGED_WRITE_SOURCES = WRITE_SOURCES & ~EARLY_WRITE_SOURCES;
+
+  // LOOKUP NEEDS
+  logic [NUM_SOURCES-1:0] early_write_need;
+  logic [NUM_SOURCES-1:0] early_read_need;
+  logic [NUM_SOURCES-1:0] staged_early_need;
+  logic [NUM_SOURCES-1:0] staged_write_need;
+  logic [NUM_SOURCES-1:0] staged_row;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+      early_write_need[p]  = EARLY_WRITE_SOURCES[p] & events[p].valid & events[p].tag_valid
+                             & ~events[p].is_read;
+      early_read_need[p]   = READ_SOURCES[p] & events[p].valid & events[p].tag_valid
+                             & events[p].is_read;
+      staged_early_need[p] = event_q[p].valid & event_q[p].tag_valid
+                             & (event_q[p].is_read ? READ_SOURCES[p] : EARLY_WRITE_SOURCES[p]);
+      staged_write_need[p] = STAGED_WRITE_SOURCES[p] & event_q[p].valid & event_q[p].tag_valid
+                             & ~event_q[p].is_read;
+      staged_row[p]        = (p == RT_ECC_PORT) & event_q[p].tag_valid & event_q[p].is_read;
+    end
+  end
+
+  // ROW LINE
+  // The read buffer error comes three cycles after its beat, when the tag of a last beat may
+  // already be reused, so its line is taken at the row check and delayed to match.
+  mkc_line_addr_t row_line;
   mkc_line_addr_t row_line_s2;
   mkc_line_addr_t row_line_s3;
   mkc_line_addr_t row_line_s4;
 
+  mkc_cu_lookup #(
+    .NUM_ENTRIES (NUM_RD_TRACKERS),
+    .WIDTH       ($bits(mkc_line_addr_t))
+  ) u_row_lookup (
+    .entries_i (oe_all_rd_line_addr),
+    .index_i   (rt_cu_row_check.tag[RD_PTR_W-1:0]),
+    .entry_o   (row_line)
+  );
+
   always_ff @(posedge clk) begin
     if (rt_cu_row_check.valid) begin
-      row_line_s2 <= oe_all_rd_line_addr[rt_cu_row_check.tag[RD_PTR_W-1:0]];
+      row_line_s2 <= row_line;
     end
     row_line_s3 <= row_line_s2;
     row_line_s4 <= row_line_s3;
   end
 
-  for (genvar p = 0; p < NUM_SOURCES; p++) begin : g_event_line
-    mkc_line_addr_t write_line;
-    mkc_line_addr_t read_line;
-
-    if (p < RT_BASE && p != FE_RANGE_PORT) begin : g_write
-      assign write_line = oe_all_wr_line_addr[event_q[p].tag[WR_PTR_W-1:0]];
-      assign read_line  = '0;
-    end else if (p >= RT_BASE && p < FP_BASE) begin : g_read
-      assign write_line = '0;
-      assign read_line  = (p == RT_ECC_PORT) ? row_line_s4
-                                             : oe_all_rd_line_addr[event_q[p].tag[RD_PTR_W-1:0]];
-    end else if (p >= FP_BASE) begin : g_both
-      assign write_line = oe_all_wr_line_addr[event_q[p].tag[WR_PTR_W-1:0]];
-      assign read_line  = oe_all_rd_line_addr[event_q[p].tag[RD_PTR_W-1:0]];
-    end else begin : g_none
-      assign write_line = '0;
-      assign read_line  = '0;
-    end
-
-    always_comb begin
-      event_line[p] = '0;
-      if (event_q[p].tag_valid) begin
-        event_line[p] = event_q[p].is_read ? read_line : write_line;
-      end
-    end
-  end
-
   // ERROR LOG HOLDING REGISTERS
-  // Each source keeps one record waiting for the log. A second record from the same
-  // source while the first still waits is lost. A record is also dropped as lost while
-  // the log is full, so that every counted event is in the log, popped or lost.
+  // Each source keeps one record waiting for the log. A second record from the same source
+  // while the first still waits is lost. A record is also dropped as lost while the log is
+  // full, so that every counted event is in the log, popped or lost. A record asks for the
+  // log only once its line address has arrived.
   mkc_err_event_t         hold_q [NUM_SOURCES];
   mkc_line_addr_t         hold_line_q [NUM_SOURCES];
+  logic [NUM_SOURCES-1:0] hold_wait_q;   // line address still to come
+  logic [NUM_SOURCES-1:0] hold_retry_q;  // write line to be asked for once more
   logic [NUM_SOURCES-1:0] hold_valid;
+  logic [NUM_SOURCES-1:0] hold_ready;
   logic [NUM_SOURCES-1:0] hold_take;
   logic [NUM_SOURCES-1:0] hold_busy;
   logic [NUM_SOURCES-1:0] hold_drop;
+  logic [NUM_SOURCES-1:0] hold_expire;
   logic [NUM_SOURCES-1:0] hold_clear;
-  logic [NUM_SOURCES-1:0] hold_lost;
+  logic [NUM_SOURCES-1:0] hold_lost;     // waiting record dropped
+  logic [NUM_SOURCES-1:0] event_lost;    // new record not taken in
   logic [NUM_SOURCES-1:0] hold_load;
   logic                   log_push;
   logic                   log_push_ready;
-  logic [SOURCE_W-1:0]    log_source;
   logic                   log_source_valid;
 
   always_comb begin
@@ -427,27 +497,191 @@ module mkc_containment
     end
   end
 
+  assign hold_ready = hold_valid & ~hold_wait_q;
+
   mkc_rr_arbiter #(
     .N(NUM_SOURCES)
   ) u_log_arbiter (
     .clk     (clk),
     .rst_n   (rst_n),
-    .req_i   (hold_valid),
+    .req_i   (hold_ready),
     .take_i  (log_push_ready),
     .valid_o (log_source_valid),
     .grant_o (hold_take),
-    .index_o (log_source)
+    .index_o ()
   );
 
   assign log_push = log_source_valid & log_push_ready;
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
-      hold_busy[p]  = hold_q[p].valid & log_push_ready & ~hold_take[p];
-      hold_drop[p]  = hold_q[p].valid & ~log_push_ready;
-      hold_clear[p] = hold_drop[p] | (hold_take[p] & log_push_ready);
-      hold_lost[p]  = hold_drop[p] | (event_q[p].valid & hold_busy[p]);
-      hold_load[p]  = event_q[p].valid & ~hold_busy[p];
+      hold_busy[p] = hold_q[p].valid & log_push_ready & ~hold_take[p];
+      hold_drop[p] = hold_q[p].valid & ~log_push_ready;
+    end
+  end
+
+  // LOOKUP REQUESTS
+  // One write line and one read line are read per cycle, each through a registered index.
+  // A request made in the event cycle (early) reads the line in the event stage, and every
+  // read record and protocol error must be served so. A write tracker named by a failure, a
+  // corrected flit or device poison keeps its line op for two more cycles, so those records
+  // ask from the event stage (staged) and, if they lose, once from the holding register
+  // (held). A record that is not served in time is dropped as lost.
+  logic [NUM_SOURCES-1:0] write_staged_req;
+  logic [NUM_SOURCES-1:0] write_held_req;
+  logic [NUM_SOURCES-1:0] write_delivery;
+  logic [NUM_SOURCES-1:0] read_delivery;
+  logic [NUM_SOURCES-1:0] early_delivery;
+  logic [NUM_SOURCES-1:0] held_delivery;
+  logic [NUM_SOURCES-1:0] staged_expire;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+      write_staged_req[p] = staged_write_need[p] & ~hold_busy[p];
+      write_held_req[p]   = hold_q[p].valid & hold_retry_q[p] & log_push_ready;
+    end
+  end
+
+  // WRITE LOOKUP
+  // Early requests go first, then held ones, since neither has another chance.
+  logic [NUM_SOURCES-1:0]   write_early_grant;
+  logic [2*NUM_SOURCES-1:0] write_late_onehot;
+  logic [NUM_SOURCES-1:0]   write_staged_grant;
+  logic [NUM_SOURCES-1:0]   write_held_grant;
+  logic [NUM_SOURCES-1:0]   write_grant;
+  logic                     write_early_valid;
+  logic                     write_late_valid;
+  logic                     write_valid_q;
+  logic [NUM_SOURCES-1:0]   write_source_q;
+  logic                     write_early_q;
+  logic [WR_PTR_W-1:0]      write_tag;
+  logic [WR_PTR_W-1:0]      write_tag_q;
+  mkc_line_addr_t           write_line;
+
+  mkc_find_first #(
+    .N(NUM_SOURCES)
+  ) u_write_early_pick (
+    .req_i    (early_write_need),
+    .valid_o  (write_early_valid),
+    .onehot_o (write_early_grant),
+    .index_o  ()
+  );
+
+  mkc_find_first #(
+    .N(2 * NUM_SOURCES)
+  ) u_write_late_pick (
+    .req_i    ({write_staged_req, write_held_req}),
+    .valid_o  (write_late_valid),
+    .onehot_o (write_late_onehot),
+    .index_o  ()
+  );
+
+  always_comb begin
+    write_held_grant   = write_early_valid ? '0 : write_late_onehot[NUM_SOURCES-1:0];
+    write_staged_grant = write_early_valid ? '0 : write_late_onehot[2*NUM_SOURCES-1:NUM_SOURCES];
+    write_grant        = write_early_grant | write_held_grant | write_staged_grant;
+    write_tag          = '0;
+    for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+      write_tag |= events[p].tag[WR_PTR_W-1:0] & {WR_PTR_W{write_early_grant[p]}};
+      write_tag |= event_q[p].tag[WR_PTR_W-1:0] & {WR_PTR_W{write_staged_grant[p]}};
+      write_tag |= hold_q[p].tag[WR_PTR_W-1:0] & {WR_PTR_W{write_held_grant[p]}};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q  <= 1'b0;
+      write_source_q <= '0;
+      write_early_q  <= 1'b0;
+    end else begin
+      write_valid_q  <= write_early_valid | write_late_valid;
+      write_source_q <= write_grant;
+      write_early_q  <= write_early_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_early_valid || write_late_valid) begin
+      write_tag_q <= write_tag;
+    end
+  end
+
+  mkc_cu_lookup #(
+    .NUM_ENTRIES (NUM_WR_TRACKERS),
+    .WIDTH       ($bits(mkc_line_addr_t))
+  ) u_write_lookup (
+    .entries_i (oe_all_wr_line_addr),
+    .index_i   (write_tag_q),
+    .entry_o   (write_line)
+  );
+
+  // READ LOOKUP
+  logic [NUM_SOURCES-1:0] read_grant;
+  logic                   read_valid;
+  logic                   read_valid_q;
+  logic [NUM_SOURCES-1:0] read_source_q;
+  logic [RD_PTR_W-1:0]    read_tag;
+  logic [RD_PTR_W-1:0]    read_tag_q;
+  mkc_line_addr_t         read_line;
+
+  mkc_find_first #(
+    .N(NUM_SOURCES)
+  ) u_read_pick (
+    .req_i    (early_read_need),
+    .valid_o  (read_valid),
+    .onehot_o (read_grant),
+    .index_o  ()
+  );
+
+  always_comb begin
+    read_tag = '0;
+    for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+      read_tag |= events[p].tag[RD_PTR_W-1:0] & {RD_PTR_W{read_grant[p]}};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q  <= 1'b0;
+      read_source_q <= '0;
+    end else begin
+      read_valid_q  <= read_valid;
+      read_source_q <= read_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid) begin
+      read_tag_q <= read_tag;
+    end
+  end
+
+  mkc_cu_lookup #(
+    .NUM_ENTRIES (NUM_RD_TRACKERS),
+    .WIDTH       ($bits(mkc_line_addr_t))
+  ) u_read_lookup (
+    .entries_i (oe_all_rd_line_addr),
+    .index_i   (read_tag_q),
+    .entry_o   (read_line)
+  );
+
+  // LINE DELIVERY
+  // An early line belongs to the event stage, a late one to the holding register.
+  assign write_delivery = write_valid_q ? write_source_q : '0;
+  assign read_delivery  = read_valid_q ? read_source_q : '0;
+  assign early_delivery = read_delivery | (write_early_q ? write_delivery : '0);
+  assign held_delivery  = write_early_q ? '0 : write_delivery;
+
+  // HOLDING REGISTER UPDATE
+  // An early record without its line and a held write record that lost are dropped as lost.
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+      staged_expire[p] = staged_early_need[p] & ~early_delivery[p] & ~hold_busy[p];
+      hold_expire[p]   = write_held_req[p] & ~write_held_grant[p];
+      hold_clear[p]    = hold_drop[p] | (hold_take[p] & log_push_ready) | hold_expire[p];
+      hold_lost[p]     = hold_drop[p] | hold_expire[p];
+      event_lost[p]    = (event_q[p].valid & hold_busy[p]) | staged_expire[p];
+      hold_load[p]     = event_q[p].valid & ~hold_busy[p] & ~staged_expire[p];
     end
   end
 
@@ -456,12 +690,19 @@ module mkc_containment
       for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
         hold_q[p] <= '0;
       end
+      hold_wait_q  <= '0;
+      hold_retry_q <= '0;
     end else begin
+      hold_retry_q <= hold_load & write_staged_req & ~write_staged_grant;
       for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
         if (hold_load[p]) begin
-          hold_q[p] <= event_q[p];
+          hold_q[p]      <= event_q[p];
+          hold_wait_q[p] <= staged_write_need[p];
         end else if (hold_clear[p]) begin
           hold_q[p].valid <= 1'b0;
+          hold_wait_q[p]  <= 1'b0;
+        end else if (held_delivery[p]) begin
+          hold_wait_q[p] <= 1'b0;
         end
       end
     end
@@ -470,26 +711,38 @@ module mkc_containment
   always_ff @(posedge clk) begin
     for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
       if (hold_load[p]) begin
-        hold_line_q[p] <= event_line[p];
+        if (early_delivery[p]) begin
+          hold_line_q[p] <= read_delivery[p] ? read_line : write_line;
+        end else begin
+          hold_line_q[p] <= staged_row[p] ? row_line_s4 : '0;
+        end
+      end else if (held_delivery[p]) begin
+        hold_line_q[p] <= write_line;
       end
     end
   end
 
   // LOG RECORD
+  mkc_err_event_t  log_event;
+  mkc_line_addr_t  log_line;
   mkc_err_record_t log_record;
-  mkc_idx_t        log_tag;
-  logic            log_is_read;
 
-  assign log_tag     = hold_q[log_source].tag;
-  assign log_is_read = hold_q[log_source].is_read;
+  always_comb begin
+    log_event = '0;
+    log_line  = '0;
+    for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+      log_event |= hold_q[p] & {$bits(mkc_err_event_t) {hold_take[p]}};
+      log_line |= hold_line_q[p] & {$bits(mkc_line_addr_t) {hold_take[p]}};
+    end
+  end
 
-  assign log_record.kind      = hold_q[log_source].kind;
-  assign log_record.stream    = hold_q[log_source].stream;
-  assign log_record.tag_valid = hold_q[log_source].tag_valid;
-  assign log_record.tag       = ~hold_q[log_source].tag_valid ? '0
-                              : log_is_read ? mkc_tag_t'(NUM_WR_TRACKERS) + mkc_tag_t'(log_tag)
-                                            : mkc_tag_t'(log_tag);
-  assign log_record.line_addr = hold_line_q[log_source];
+  assign log_record.kind      = log_event.kind;
+  assign log_record.stream    = log_event.stream;
+  assign log_record.tag_valid = log_event.tag_valid;
+  assign log_record.tag       = ~log_event.tag_valid ? '0
+                              : log_event.is_read ? mkc_tag_t'(NUM_WR_TRACKERS) + mkc_tag_t'(log_event.tag)
+                                                  : mkc_tag_t'(log_event.tag);
+  assign log_record.line_addr = log_line;
 
   // LOG FIFO
   logic [LOG_LEVEL_W-1:0] log_level;
@@ -512,14 +765,14 @@ module mkc_containment
   assign cu_rg_log_level = 8'(log_level);
 
   // OVERFLOW COUNT
-  logic [EVENT_SUM_W-1:0] lost_count;
+  logic [LOST_SUM_W-1:0]  lost_count;
   logic [COUNTER_W:0]     overflow_sum;
   logic [COUNTER_W-1:0]   overflow_q;
 
   always_comb begin
     lost_count = '0;
     for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
-      lost_count += EVENT_SUM_W'(hold_lost[p]);
+      lost_count += LOST_SUM_W'(hold_lost[p]) + LOST_SUM_W'(event_lost[p]);
     end
   end
 
@@ -547,7 +800,7 @@ module mkc_containment
         status_set[event_q[p].kind] = 1'b1;
       end
     end
-    status_set[INT_OVERFLOW_BIT] = |hold_lost;
+    status_set[INT_OVERFLOW_BIT] = |(hold_lost | event_lost);
   end
 
   // A new event wins over a clear of the same bit in one cycle.
