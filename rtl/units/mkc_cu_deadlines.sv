@@ -34,11 +34,25 @@ module mkc_cu_deadlines
   logic [PTR_W-1:0]          scan_q;
   logic                      ready_q;
   logic [PTR_W-1:0]          ready_tag_q;
+  logic [STREAM_IDX_W-1:0]   stream_index [NUM_TRACKERS];
+  logic [STREAM_IDX_W-1:0]   ready_stream;
   logic [TIMEOUT_W-1:0]      ready_timeout;
+  deadline_t                 ready_deadline;
+  logic [NUM_TRACKERS-1:0]   ready_arm;
+  logic [STREAM_IDX_W-1:0]   send_stream;
   logic [TIMEOUT_W-1:0]      send_timeout;
+  deadline_t                 send_deadline;
+  logic [NUM_TRACKERS-1:0]   send_arm;
   logic [PTR_W-1:0]          send_tag;
   logic                      first_send;
   logic                      scan_arming;
+
+  // STREAM INDEX
+  always_comb begin
+    for (int unsigned t = 0; t < NUM_TRACKERS; t++) begin
+      stream_index[t] = stream_i[t][STREAM_IDX_W-1:0];
+    end
+  end
 
   // READY ARMING
   // Taken one cycle late, so the engine's stream array already holds a tracker allocated
@@ -57,7 +71,23 @@ module mkc_cu_deadlines
     end
   end
 
-  assign ready_timeout = timeout_i[stream_i[ready_tag_q][STREAM_IDX_W-1:0]];
+  mkc_cu_lookup #(
+    .NUM_ENTRIES (NUM_TRACKERS),
+    .WIDTH       (STREAM_IDX_W)
+  ) u_ready_stream (
+    .entries_i (stream_index),
+    .index_i   (ready_tag_q),
+    .entry_o   (ready_stream)
+  );
+
+  mkc_cu_lookup #(
+    .NUM_ENTRIES (NUM_STREAMS),
+    .WIDTH       (TIMEOUT_W)
+  ) u_ready_timeout (
+    .entries_i (timeout_i),
+    .index_i   (ready_stream),
+    .entry_o   (ready_timeout)
+  );
 
   // SEND ARMING
   // Also taken one cycle late. The sent event comes straight from the request pick, and
@@ -76,28 +106,57 @@ module mkc_cu_deadlines
     end
   end
 
-  assign send_timeout = timeout_i[stream_i[send_tag][STREAM_IDX_W-1:0]];
+  mkc_cu_lookup #(
+    .NUM_ENTRIES (NUM_TRACKERS),
+    .WIDTH       (STREAM_IDX_W)
+  ) u_send_stream (
+    .entries_i (stream_index),
+    .index_i   (send_tag),
+    .entry_o   (send_stream)
+  );
 
+  mkc_cu_lookup #(
+    .NUM_ENTRIES (NUM_STREAMS),
+    .WIDTH       (TIMEOUT_W)
+  ) u_send_timeout (
+    .entries_i (timeout_i),
+    .index_i   (send_stream),
+    .entry_o   (send_timeout)
+  );
+
+  // DEADLINE WRITE
   // A send in the cycle of a ready arm for the same tag writes the same value, and goes last.
+  assign ready_deadline = now_i + deadline_t'(ready_timeout) + 1'b1;
+  assign send_deadline  = now_i + deadline_t'(send_timeout) + 1'b1;
+
+  always_comb begin
+    for (int unsigned t = 0; t < NUM_TRACKERS; t++) begin
+      ready_arm[t] = ready_q & (ready_tag_q == PTR_W'(t));
+      send_arm[t]  = first_send & (send_tag == PTR_W'(t));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       armed_q <= '0;
     end else begin
-      if (ready_q) begin
-        armed_q[ready_tag_q] <= (ready_timeout != '0);
-      end
-      if (first_send) begin
-        armed_q[send_tag] <= (send_timeout != '0);
+      for (int unsigned t = 0; t < NUM_TRACKERS; t++) begin
+        if (send_arm[t]) begin
+          armed_q[t] <= send_timeout != '0;
+        end else if (ready_arm[t]) begin
+          armed_q[t] <= ready_timeout != '0;
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ready_q) begin
-      deadline_q[ready_tag_q] <= now_i + deadline_t'(ready_timeout) + 1'b1;
-    end
-    if (first_send) begin
-      deadline_q[send_tag] <= now_i + deadline_t'(send_timeout) + 1'b1;
+    for (int unsigned t = 0; t < NUM_TRACKERS; t++) begin
+      if (send_arm[t]) begin
+        deadline_q[t] <= send_deadline;
+      end else if (ready_arm[t]) begin
+        deadline_q[t] <= ready_deadline;
+      end
     end
   end
 
@@ -113,10 +172,39 @@ module mkc_cu_deadlines
   // The compare is registered to keep the deadline mux off the hold path; the tag must
   // still be waiting when the registered timeout is presented. A tag armed in the
   // compare cycle is skipped, because its stored deadline is the old one.
-  logic             fire_q;
-  logic [PTR_W-1:0] fire_tag_q;
+  logic [NUM_STREAMS-1:0] stream_timeout_on;
+  logic [STREAM_IDX_W-1:0] scan_stream;
+  logic                   scan_timeout_on;
+  deadline_t              scan_deadline;
+  logic                   fire_q;
+  logic [PTR_W-1:0]       fire_tag_q;
 
-  assign scan_arming = (ready_q & (ready_tag_q == scan_q)) | (first_send & (send_tag == scan_q));
+  always_comb begin
+    for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
+      stream_timeout_on[s] = timeout_i[s] != '0;
+    end
+  end
+
+  mkc_cu_lookup #(
+    .NUM_ENTRIES (NUM_TRACKERS),
+    .WIDTH       (STREAM_IDX_W)
+  ) u_scan_stream (
+    .entries_i (stream_index),
+    .index_i   (scan_q),
+    .entry_o   (scan_stream)
+  );
+
+  mkc_cu_lookup #(
+    .NUM_ENTRIES (NUM_TRACKERS),
+    .WIDTH       (DEADLINE_W)
+  ) u_scan_deadline (
+    .entries_i (deadline_q),
+    .index_i   (scan_q),
+    .entry_o   (scan_deadline)
+  );
+
+  assign scan_timeout_on = stream_timeout_on[scan_stream];
+  assign scan_arming     = (ready_q & (ready_tag_q == scan_q)) | (first_send & (send_tag == scan_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,8 +212,7 @@ module mkc_cu_deadlines
       fire_tag_q <= '0;
     end else begin
       fire_q     <= wait_vec_i[scan_q] & armed_q[scan_q] & ~scan_arming
-                    & deadline_passed(now_i, deadline_q[scan_q])
-                    & (timeout_i[stream_i[scan_q][STREAM_IDX_W-1:0]] != '0);
+                    & deadline_passed(now_i, scan_deadline) & scan_timeout_on;
       fire_tag_q <= scan_q;
     end
   end
