@@ -468,19 +468,64 @@ comparison is made modulo one bit more than the deadline width to survive the
 wrap of the coarse time.
 
 Error sources (``wt_cu_fail``, ``fe_cu_err``, ``wt_cu_err``, ``rt_cu_err``,
-``fp_cu_err``) each have a holding register. Each event is registered once,
-and its line address is taken from the engine's arrays in that next cycle and
-kept with it, so a tracker reused while the record waits does not change it.
-Each source has its own 64:1 or 96:1 mux of the line address for this. The
-read buffer error comes three cycles after its beat, when the tag of a last
+``fp_cu_err``) each have a holding register. Each event is registered once into
+an event stage, and counters, status bits and the per-stream error counts are
+updated from that stage, so the interrupt never waits for the log. ``irq`` is a
+flop of the unmasked status.
+
+A record must carry the line address its tracker held at the event stage, even
+if the tracker is reused while the record waits. The addresses are read from
+the engine's arrays through two shared lookups, one for the write trackers and
+one for the read trackers. Each is a 64:1 or 96:1 AND-OR mux behind a
+registered index and reads one line per cycle. Cycle E is the cycle an event
+is at the unit's input, so the event stage is E+1. A request made in cycle E
+(early) is picked straight from the inputs and reads its line in the event
+stage. Records whose tracker may be given a new line op from E+2 must be
+served so. The others ask later, as the table shows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Records
+     - Line held through
+     - Lookups
+   * - Protocol error naming a write tracker
+     - E+1
+     - Early
+   * - Read data error, read timeout, protocol error naming a read tracker
+     - E+1
+     - Early
+   * - Write failure, corrected write flit, device poison
+     - E+3
+     - From the event stage (read in E+2), then once from the holding
+       register (read in E+3)
+   * - Read buffer error
+     - Row check
+     - Its own lookup at ``rt_cu_row_check``
+
+The tightest case of the third row is device poison on a write that was
+already aborted. Its drop retire frees the tag in E+3, so the next line op is
+in the array from E+4. A failure keeps its tracker until its own abort
+broadcast has gone, which is later. Reads get no second chance, because the
+release path of a read tracker is short. An unsent read that times out while
+its line is at the head of the return queue, for one, can free its tag in E+1.
+The checker asserts the write windows on every event, whether or not its lookup
+was late.
+
+On the write lookup, early requests win, then held ones, then the event stage.
+A record that gets no lookup in time is dropped and counted as lost, and so is
+a record that finds its holding register still full. A record is only lost for
+want of a lookup when two events that need the same lookup arrive within two
+cycles, so events 16 cycles apart are never lost this way.
+
+The read buffer error comes three cycles after its beat, when the tag of a last
 beat may already be reused, so its address is taken from ``rt_cu_row_check``
-at the s1 stage and delayed to match. A round-robin arbiter moves one record
-(``mkc_err_record_t``) per cycle into the 16-entry log FIFO. A record that
-finds its holding register full is counted as lost, and a waiting record is
-dropped and counted as lost while the log is full, so the counters always
-balance against the log. Counters, status bits and the
-per-stream error counts are updated from the events themselves, so the
-interrupt never waits for the log. ``irq`` is a flop of the unmasked status.
+at the s1 stage and delayed to match. A record asks the round-robin arbiter for
+the log only once its line has arrived, and the arbiter moves one record
+(``mkc_err_record_t``) per cycle into the 16-entry log FIFO. A waiting record
+is dropped and counted as lost while the log is full, so the counters always
+balance against the log.
 
 A stream is idle when none of ``fe_cu_stream_busy``, ``wt_cu_stream_busy``,
 ``rt_cu_stream_busy`` and ``oe_cu_stream_busy`` is set for it.
@@ -731,6 +776,10 @@ hierarchy of every module above about 1,000 NAND2 equivalents and flattens
 smaller ones (FIFOs of a few entries, arbiters, the tracker line modules) into
 their parent, where they are counted. Area is the sum of the cell footprints,
 macros included.
+The containment row is the exception. It comes from the unit's own cut
+(``containment_default``), synthesized after its line capture and timeout scan
+were rebuilt. The whole-design row still counts the old unit, which had 123,128
+cells in that run.
 
 .. list-table::
    :header-rows: 1
@@ -767,9 +816,9 @@ macros included.
      - 7,529
      - 0
    * - Containment
-     - 123,128
-     - 6,245
-     - 13,094
+     - 58,568
+     - 6,323
+     - 7,558
      - 0
    * - Registers
      - 6,021
@@ -873,11 +922,15 @@ reason they are not behind ``mkc_ram_1r1w``.
 At 128 trackers the age matrix grows to 16,384 bits and the read line
 addresses to 5,376, and both stay in flops for the reasons above.
 
-Two units are larger than their function needs. Most of the containment
-unit's 123,128 cells are the tracker-address multiplexer behind each error
-source, which the log records use to capture their line address at the event.
-Most of the fabric port's are the two ready-order queues and the ready-made
-resend at each retry list head. The README lists both.
+The fabric port is larger than its function needs. Most of its cells are the
+two ready-order queues and the ready-made resend at each retry list head.
+
+The containment unit was in the same position, with a 64:1 or 96:1 line
+address mux behind each of its eleven error sources. The records now share
+one write and one read lookup, and the timeout scan reads its deadlines and
+streams through AND-OR lookups as well. Of the remaining cells, the timeout
+deadlines of the 160 trackers take 25,000, the lookups of the log 10,800, the
+log FIFO 5,100 and the counters, holding registers and stream hold the rest.
 
 Timing at 3.0 ns
 ================
@@ -904,6 +957,11 @@ The deep logic gets a stage of its own in every case.
    * - SECDED after a RAM read
      - The macro output is registered, decoded and corrected in the next
        stage and registered again.
+   * - Log line lookups
+     - The pick of the requests ends in a registered index, and the 64:1 or
+       96:1 AND-OR mux of 42 bits fills the next stage up to the holding
+       register. The timeout scan reads its deadline the same way ahead of
+       the compare.
 
 Budgets
 =======
