@@ -9,7 +9,7 @@ WAIVERS := rtl/lint/verilator_waivers.vlt
 FORMAT_FLAGS := .verible-format.flags
 FORMAT_CHECK ?= 1
 
-.PHONY: all lint test elab coverage model formal mutants synth pnr clean
+.PHONY: all lint test elab coverage model formal mutants synth pnr clean equiv
 
 all: lint test elab
 
@@ -93,6 +93,11 @@ formal:
 # One-line faults from dv/mutants/table.tsv, each applied to a copy of the tree.
 mutants:
 	BUILD=$(abspath $(BUILD)) dv/mutants/run.sh $(MUTANT_ARGS)
+
+# EQUIVALENCE
+# The eqy proofs that mutant rows cannot change the design's behaviour, outside CI.
+equiv:
+	BUILD=$(abspath $(BUILD)) dv/mutants/equiv.sh
 
 clean:
 	rm -rf $(BUILD)

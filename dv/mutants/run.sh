@@ -106,6 +106,21 @@ if (( ${#waived[@]} > 2 )); then
   exit 1
 fi
 
+# EQUIVALENT ROWS
+# A survivor proved equivalent by the eqy proof its row names (make equiv) is no waiver.
+declare -A proved=()
+equivalent=$(dirname "$table")/equivalent.tsv
+if [[ -f $equivalent ]]; then
+  while IFS=$'\t' read -r id proof; do
+    [[ -z $id || $id == id || $id == \#* ]] && continue
+    if [[ ! -f $root/$proof ]]; then
+      echo "FAIL mutants: equivalence proof $proof of $id is missing"
+      exit 1
+    fi
+    proved[$id]=$proof
+  done < "$equivalent"
+fi
+
 # BASELINE
 # Every named run must pass on the unmodified tree, or a kill would mean nothing. It
 # uses as many jobs as the copies below, two per copy.
@@ -228,7 +243,9 @@ for id in $selected; do
     killed) killed=$((killed + 1)) ;;
     survived)
       survived=$((survived + 1))
-      if [[ -n ${waived[$id]:-} ]]; then
+      if [[ -n ${proved[$id]:-} ]]; then
+        detail+=" (proved equivalent: ${proved[$id]})"
+      elif [[ -n ${waived[$id]:-} ]]; then
         detail+=" (waived: ${waived[$id]})"
       else
         unwaived=$((unwaived + 1))
@@ -270,7 +287,7 @@ if (( nobuild > 0 )); then
   echo "FAIL mutants: $nobuild rows that do not build, to be removed from the table"
 fi
 if (( errors == 0 && unwaived == 0 && gone == 0 && nobuild == 0 )) && [[ -z $base_failed ]]; then
-  echo "PASS mutants: $killed killed, ${#waived[@]} waived"
+  echo "PASS mutants: $killed killed, ${#proved[@]} proved equivalent, ${#waived[@]} waived"
 else
   exit 1
 fi
