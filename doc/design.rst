@@ -963,6 +963,13 @@ The deep logic gets a stage of its own in every case.
        register. The timeout scan reads its deadline the same way ahead of
        the compare.
 
+Earlier runs of ``make synth`` missed by -0.293 ns on a chain through five
+units, then by -0.134 ns and -0.128 ns on the path from a decoded fabric
+completion through containment's same-cycle failure term into the ordering
+engine, and then, with the failure hold taken from flops, by -0.180 ns from the
+read tracker state through the fabric port's request pick into the first-send
+arm of the read timeout deadlines. That arm is now taken one cycle late.
+
 Budgets
 =======
 
@@ -998,6 +1005,38 @@ Budgets
 
 The margins are thin, so the tracker overhead outside the home's latency must
 stay within 10 cycles for writes and for reads.
+
+The write throughput tests print where the cycles of a write tag go, as seen at
+the ports (``RESULT lifetime_*``). A line op starts at the later of its AW
+handshake and the last acknowledge on its tag, and ends when the tag starts its
+next line op. The averages below, in cycles, come from
+``top_wr_throughput_retry_default`` (``make test``) before the fabric port and
+containment rework.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Segment
+     - Unretried writes
+     - Retried writes
+   * - Start to request
+     - 5.7
+     - 5.6
+   * - Request to completion
+     - 47.6
+     - 67.2
+   * - Completion to acknowledge
+     - 29.1
+     - 12.4
+   * - Acknowledge to the next start on the tag
+     - 0.0
+     - 0.0
+
+The unretried writes wait most of their 29.1 cycles between completion and
+acknowledge for older retried writes of the stream. The bridge's own pipeline
+takes about 4 cycles from start to request and 4 from completion to
+acknowledge.
 
 Layout
 ======
