@@ -491,17 +491,24 @@ module mkc_fp_formal
       end
     end
 
-    // A request at the port is a new one exactly when the lane picked it against a credit.
+    // A request at the port is a new one exactly when the lane picked it against a credit,
+    // and a resend exactly when the lane picked a resend.
     logic rd_pick_new_q;
     logic wr_pick_new_q;
+    logic rd_pick_resend_q;
+    logic wr_pick_resend_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        rd_pick_new_q <= 1'b0;
-        wr_pick_new_q <= 1'b0;
+        rd_pick_new_q    <= 1'b0;
+        wr_pick_new_q    <= 1'b0;
+        rd_pick_resend_q <= 1'b0;
+        wr_pick_resend_q <= 1'b0;
       end else begin
-        rd_pick_new_q <= u_dut.u_rd_lane.pick_new;
-        wr_pick_new_q <= u_dut.u_wr_lane.pick_new;
+        rd_pick_new_q    <= u_dut.u_rd_lane.pick_new;
+        wr_pick_new_q    <= u_dut.u_wr_lane.pick_new;
+        rd_pick_resend_q <= fp_all_rd_req_sent.valid & fp_all_rd_req_sent.resend;
+        wr_pick_resend_q <= fp_all_wr_req_sent.valid & fp_all_wr_req_sent.resend;
       end
     end
 
@@ -509,11 +516,8 @@ module mkc_fp_formal
       if (rst_n) begin
         assert (rd_new == rd_pick_new_q);
         assert (wr_new == wr_pick_new_q);
-        for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-          if (u_dut.u_retry_queue.prep_valid_q[s]) begin
-            assert (u_dut.u_retry_queue.prep_q[s].reserved);
-          end
-        end
+        assert ((fab_txreq_rd_valid & fab_txreq_rd.reserved) == rd_pick_resend_q);
+        assert ((fab_txreq_wr_valid & fab_txreq_wr.reserved) == wr_pick_resend_q);
       end
     end
 

@@ -45,14 +45,16 @@ module mkc_fabric_port_checker
   input logic [NUM_RD_TRACKERS-1:0] retry_rd_resend_vec,
   input mkc_idx_event_t             retry_wr_pop_now,
   input mkc_idx_event_t             retry_rd_pop_now,
-  input logic                       retry_wr_fast_valid,
-  input logic                       retry_rd_fast_valid,
   input logic                       port_credit_grant,
   input logic                       retry_pop_resend,    // a grant meets a listed retry
   input logic                       retry_grant_ahead,   // a retry meets an unmatched grant
   input logic [CREDIT_W-1:0]        wr_lane_credit,
   input logic [CREDIT_W-1:0]        rd_lane_credit,
-  input logic [CREDIT_W-1:0]        data_credit
+  input logic [CREDIT_W-1:0]        data_credit,
+  input logic [NUM_WR_TRACKERS-1:0] wr_queued,         // tags with a ready-order entry
+  input logic [NUM_RD_TRACKERS-1:0] rd_queued,
+  input int unsigned                wr_queue_count,
+  input int unsigned                rd_queue_count
 );
 
   localparam int unsigned NUM_TAGS = NUM_WR_TRACKERS + NUM_RD_TRACKERS;
@@ -239,9 +241,23 @@ module mkc_fabric_port_checker
   assert_rd_oldest_ready_first :
   assert property (rd_oldest_ready_first);
 
+  // READY-ORDER QUEUES
+  // Each tag holds at most one entry, so the entry count is the number of queued tags.
+  property wr_queue_count_matches;
+    @(posedge clk) disable iff (!rst_n) wr_queue_count == $countones(wr_queued);
+  endproperty
+  assert_wr_queue_count_matches :
+  assert property (wr_queue_count_matches);
+
+  property rd_queue_count_matches;
+    @(posedge clk) disable iff (!rst_n) rd_queue_count == $countones(rd_queued);
+  endproperty
+  assert_rd_queue_count_matches :
+  assert property (rd_queue_count_matches);
+
   // RESENDS AHEAD
   // A resend matched in this cycle or waiting keeps new requests off its lane. A matched
-  // resend goes at once from its formatted copy or waits to the next cycle.
+  // resend goes out in its matching cycle and is at the port in the next.
   property wr_resend_ahead;
     @(posedge clk) disable iff (!rst_n)
       fp_all_wr_req_sent.valid && !fp_all_wr_req_sent.resend |->
@@ -258,51 +274,61 @@ module mkc_fabric_port_checker
   assert_rd_resend_ahead :
   assert property (rd_resend_ahead);
 
-  property wr_fast_resend_sent;
+  property wr_popped_resend_sent;
     @(posedge clk) disable iff (!rst_n)
-      retry_wr_fast_valid |->
+      retry_wr_pop_now.valid |->
         fp_all_wr_req_sent.valid && fp_all_wr_req_sent.resend &&
         (fp_all_wr_req_sent.tag == retry_wr_pop_now.tag) ##1
         fab_txreq_wr_valid && fab_txreq_wr.reserved &&
         (fab_txreq_wr.tag == TAG_W'($past(
         retry_wr_pop_now.tag
-    )));
+    ))) && (fab_txreq_wr.slice == $past(
+        fab_rxreq.slice
+    ));
   endproperty
-  assert_wr_fast_resend_sent :
-  assert property (wr_fast_resend_sent);
+  assert_wr_popped_resend_sent :
+  assert property (wr_popped_resend_sent);
 
-  property rd_fast_resend_sent;
+  property rd_popped_resend_sent;
     @(posedge clk) disable iff (!rst_n)
-      retry_rd_fast_valid |->
+      retry_rd_pop_now.valid |->
         fp_all_rd_req_sent.valid && fp_all_rd_req_sent.resend &&
         (fp_all_rd_req_sent.tag == retry_rd_pop_now.tag) ##1
         fab_txreq_rd_valid && fab_txreq_rd.reserved &&
         (fab_txreq_rd.tag == TAG_W'(NUM_WR_TRACKERS) + TAG_W'($past(
         retry_rd_pop_now.tag
-    )));
+    ))) && (fab_txreq_rd.slice == $past(
+        fab_rxreq.slice
+    ));
   endproperty
-  assert_rd_fast_resend_sent :
-  assert property (rd_fast_resend_sent);
+  assert_rd_popped_resend_sent :
+  assert property (rd_popped_resend_sent);
 
-  property wr_popped_resend_kept;
+  property pop_has_grant;
     @(posedge clk) disable iff (!rst_n)
-      retry_wr_pop_now.valid && !retry_wr_fast_valid |=>
-        retry_wr_resend_vec[$past(
-        retry_wr_pop_now.tag
-    )];
+      retry_wr_pop_now.valid || retry_rd_pop_now.valid |-> port_credit_grant;
   endproperty
-  assert_wr_popped_resend_kept :
-  assert property (wr_popped_resend_kept);
+  assert_pop_has_grant :
+  assert property (pop_has_grant);
 
-  property rd_popped_resend_kept;
+  // A waiting resend is taken in the first cycle without a matched resend on its lane.
+  property wr_waiting_resend_taken;
     @(posedge clk) disable iff (!rst_n)
-      retry_rd_pop_now.valid && !retry_rd_fast_valid |=>
-        retry_rd_resend_vec[$past(
-        retry_rd_pop_now.tag
-    )];
+      (retry_wr_resend_vec != '0) && !retry_wr_pop_now.valid |->
+        fp_all_wr_req_sent.valid && fp_all_wr_req_sent.resend &&
+        retry_wr_resend_vec[fp_all_wr_req_sent.tag];
   endproperty
-  assert_rd_popped_resend_kept :
-  assert property (rd_popped_resend_kept);
+  assert_wr_waiting_resend_taken :
+  assert property (wr_waiting_resend_taken);
+
+  property rd_waiting_resend_taken;
+    @(posedge clk) disable iff (!rst_n)
+      (retry_rd_resend_vec != '0) && !retry_rd_pop_now.valid |->
+        fp_all_rd_req_sent.valid && fp_all_rd_req_sent.resend &&
+        retry_rd_resend_vec[fp_all_rd_req_sent.tag];
+  endproperty
+  assert_rd_waiting_resend_taken :
+  assert property (rd_waiting_resend_taken);
 
   // TX CREDITS
   for (genvar k = 0; k < TX_CHANNELS; k++) begin : g_tx
@@ -546,5 +572,9 @@ bind mkc_fabric_port mkc_fabric_port_checker #(
   .retry_grant_ahead (u_retry_queue.retry_resend),
   .wr_lane_credit    (u_wr_lane.credit_count),
   .rd_lane_credit    (u_rd_lane.credit_count),
-  .data_credit       (u_tx_data.credit_count)
+  .data_credit       (u_tx_data.credit_count),
+  .wr_queued         (u_wr_lane.u_ready_queue.queued_q),
+  .rd_queued         (u_rd_lane.u_ready_queue.queued_q),
+  .wr_queue_count    (32'(u_wr_lane.u_ready_queue.count_q)),
+  .rd_queue_count    (32'(u_rd_lane.u_ready_queue.count_q))
 );

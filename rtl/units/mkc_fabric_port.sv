@@ -85,22 +85,18 @@ module mkc_fabric_port
   logic [NRD-1:0]      retry_rd_resend_vec;
   mkc_idx_event_t      retry_wr_pop_now;
   mkc_idx_event_t      retry_rd_pop_now;
-  logic                retry_wr_fast_valid;
-  logic                retry_rd_fast_valid;
-  mkc_fab_req_t        retry_fast_req;
   logic                port_credit_grant;
   logic [NWR-1:0]      wr_lane_resend_take_vec;
   logic [NRD-1:0]      rd_lane_resend_take_vec;
   mkc_idx_event_t      wr_lane_rx_sent;
-  mkc_idx_event_t      wr_lane_retry_slice;
-  mkc_slice_t          wr_lane_retry_slice_value;
-  mkc_idx_event_t      rd_lane_retry_slice;
-  mkc_slice_t          rd_lane_retry_slice_value;
   mkc_idx_event_t      rd_lane_rx_sent;
   mkc_err_event_t      rx_cu_err_q;
+  logic                retry_event;
+  mkc_slice_t          retry_slice;
+  mkc_slice_t          data_slice;
+  mkc_slice_t          ack_slice;
 
   logic [CREDIT_W-1:0] ack_credit_count;
-  mkc_line_addr_t      ack_line_addr;
   logic                unused_wbuf_valid;
   logic                link_up_q;
 
@@ -129,11 +125,8 @@ module mkc_fabric_port
     .req_sent        (fp_all_wr_req_sent),
     .resend_vec      (retry_wr_resend_vec),
     .pop_now         (retry_wr_pop_now),
-    .fast_valid      (retry_wr_fast_valid),
-    .fast_req        (retry_fast_req),
+    .pop_slice       (fab_rxreq.slice),
     .resend_take_vec (wr_lane_resend_take_vec),
-    .slice_write       (wr_lane_retry_slice),
-    .slice_write_slice (wr_lane_retry_slice_value),
     .fab_valid_q     (fab_txreq_wr_valid),
     .fab_req_q       (fab_txreq_wr),
     .fab_credit      (fab_txreq_wr_credit)
@@ -154,11 +147,8 @@ module mkc_fabric_port
     .req_sent        (fp_all_rd_req_sent),
     .resend_vec      (retry_rd_resend_vec),
     .pop_now         (retry_rd_pop_now),
-    .fast_valid      (retry_rd_fast_valid),
-    .fast_req        (retry_fast_req),
+    .pop_slice       (fab_rxreq.slice),
     .resend_take_vec (rd_lane_resend_take_vec),
-    .slice_write       (rd_lane_retry_slice),
-    .slice_write_slice (rd_lane_retry_slice_value),
     .fab_valid_q     (fab_txreq_rd_valid),
     .fab_req_q       (fab_txreq_rd),
     .fab_credit      (fab_txreq_rd_credit)
@@ -172,15 +162,14 @@ module mkc_fabric_port
   // WRITE DATA
   mkc_fp_tx_data #(
     .DATA_WIDTH      (DATA_WIDTH),
-    .NUM_WR_TRACKERS (NWR),
-    .NUM_SLICES      (NUM_SLICES)
+    .NUM_WR_TRACKERS (NWR)
   ) u_tx_data (
     .clk                 (clk),
     .rst_n               (rst_n),
     .link_up_q           (link_up_q),
     .wt_fp_data_vec      (wt_fp_data_vec),
-    .oe_all_wr_line_addr (oe_all_wr_line_addr),
     .fp_wt_data_sent     (fp_wt_data_sent),
+    .issue_slice_s1      (data_slice),
     .fp_fe_wbuf_rd_valid (fp_fe_wbuf_rd_valid),
     .fp_fe_wbuf_rd_tag   (fp_fe_wbuf_rd_tag),
     .fp_fe_wbuf_rd_beat  (fp_fe_wbuf_rd_beat),
@@ -201,7 +190,7 @@ module mkc_fabric_port
 
   // ACKNOWLEDGES
   // A pick of the ordering engine shows on oe_all_ack_q a cycle later and has already been
-  // paid for when the next pick asks. The line address is read now because the tag frees after it.
+  // paid for when the next pick asks. The slice is read now because the tag frees after it.
   mkc_fp_tx_credit #(
     .TAKE_W(1)
   ) u_ack_credit (
@@ -215,15 +204,6 @@ module mkc_fabric_port
 
   assign fp_oe_ack_credit_ok = (ack_credit_count > CREDIT_W'(oe_all_ack_q.valid));
 
-  always_comb begin
-    ack_line_addr = '0;
-    for (int unsigned i = 0; i < NWR; i++) begin
-      if (oe_all_ack_q.tag == IDX_W'(i)) begin
-        ack_line_addr |= oe_all_wr_line_addr[i];
-      end
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fab_txrsp_valid <= 1'b0;
@@ -235,7 +215,7 @@ module mkc_fabric_port
   always_ff @(posedge clk) begin
     if (oe_all_ack_q.valid) begin
       fab_txrsp.commit <= oe_all_ack_q.commit;
-      fab_txrsp.slice  <= mkc_slice_hash(ack_line_addr, NUM_SLICES);
+      fab_txrsp.slice  <= ack_slice;
       fab_txrsp.tag    <= TAG_W'(oe_all_ack_q.tag);
     end
   end
@@ -273,11 +253,33 @@ module mkc_fabric_port
 
   assign fp_cu_err[0] = rx_cu_err_q;
 
+  // REQUEST SLICES
+  mkc_fp_slice_table #(
+    .NUM_WR_TRACKERS (NWR),
+    .NUM_RD_TRACKERS (NRD)
+  ) u_slice_table (
+    .clk           (clk),
+    .wr_valid      (fab_txreq_wr_valid),
+    .wr_tag        (fab_txreq_wr.tag),
+    .wr_slice      (fab_txreq_wr.slice),
+    .rd_valid      (fab_txreq_rd_valid),
+    .rd_tag        (fab_txreq_rd.tag),
+    .rd_slice      (fab_txreq_rd.slice),
+    .retry_is_read (fp_all_rx_rsp.is_read),
+    .retry_index   (fp_all_rx_rsp.tag),
+    .retry_slice   (retry_slice),
+    .data_index    (fp_fe_wbuf_rd_tag),
+    .data_slice    (data_slice),
+    .ack_index     (oe_all_ack_q.tag),
+    .ack_slice     (ack_slice)
+  );
+
   // RETRY QUEUE
   // Credit grants are matched in their arrival cycle, ahead of the input register. A slice
   // past NUM_SLICES is left to the decode stage, which reports it.
   assign port_credit_grant = fab_rxreq_valid & (fab_rxreq.kind == FAB_CREDIT_GRANT) &
                              ({1'b0, fab_rxreq.slice} < (SLICE_W + 1)'(NUM_SLICES));
+  assign retry_event       = fp_all_rx_rsp.valid & (fp_all_rx_rsp.kind == FAB_RETRY);
 
   mkc_fp_retry_queue #(
     .NUM_WR_TRACKERS (NWR),
@@ -286,28 +288,18 @@ module mkc_fabric_port
   ) u_retry_queue (
     .clk           (clk),
     .rst_n         (rst_n),
-    .retry_valid   (fp_all_rx_rsp.valid & (fp_all_rx_rsp.kind == FAB_RETRY)),
+    .retry_valid   (retry_event),
     .retry_is_read (fp_all_rx_rsp.is_read),
     .retry_index   (fp_all_rx_rsp.tag),
+    .retry_slice   (retry_slice),
     .grant_valid   (port_credit_grant),
     .grant_slice   (fab_rxreq.slice),
-    .wt_fp_req_info      (wt_fp_req_info),
-    .rt_fp_req_info      (rt_fp_req_info),
-    .oe_all_wr_line_addr (oe_all_wr_line_addr),
-    .oe_all_rd_line_addr (oe_all_rd_line_addr),
     .wr_resend_vec (retry_wr_resend_vec),
     .rd_resend_vec (retry_rd_resend_vec),
     .wr_pop_now    (retry_wr_pop_now),
     .rd_pop_now    (retry_rd_pop_now),
-    .wr_fast_valid (retry_wr_fast_valid),
-    .rd_fast_valid (retry_rd_fast_valid),
-    .fast_req      (retry_fast_req),
     .wr_take_vec   (wr_lane_resend_take_vec),
-    .rd_take_vec   (rd_lane_resend_take_vec),
-    .wr_slice_write       (wr_lane_retry_slice),
-    .wr_slice_write_slice (wr_lane_retry_slice_value),
-    .rd_slice_write       (rd_lane_retry_slice),
-    .rd_slice_write_slice (rd_lane_retry_slice_value)
+    .rd_take_vec   (rd_lane_resend_take_vec)
   );
 
 endmodule

@@ -12,13 +12,19 @@ module mkc_fp_ready_queue #(
   input  logic                out_take     // out_index is sent this cycle
 );
 
-  localparam int unsigned DEPTH = NUM_TAGS;  // one entry per tag at most
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  // Four lines can become ready in one cycle, so the queue is split into four banks of one
+  // write port each, and consecutive places sit in consecutive banks.
   localparam int unsigned SLOTS = 4;
+  localparam int unsigned BANK_W = 2;
+  localparam int unsigned ROWS = (NUM_TAGS + SLOTS - 1) / SLOTS;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int unsigned DEPTH = ROWS * SLOTS;  // one place per tag at least
+  localparam int unsigned PLACE_W = $clog2(DEPTH);
+  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
 
-  logic [INDEX_W-1:0]  entry_q [DEPTH];
-  logic [INDEX_W-1:0]  head_q;
-  logic [INDEX_W-1:0]  tail_q;
+  logic [INDEX_W-1:0]  bank_q [SLOTS][ROWS];
+  logic [PLACE_W-1:0]  head_q;
+  logic [PLACE_W-1:0]  tail_q;
   logic [COUNT_W-1:0]  count_q;
   logic [NUM_TAGS-1:0] queued_q;     // tag has an entry, fresh or stale
 
@@ -30,8 +36,8 @@ module mkc_fp_ready_queue #(
   logic [NUM_TAGS-1:0] high_reversed;
   logic [INDEX_W-1:0]  high_reversed_index;
   logic [INDEX_W-1:0]  high_index;
-  logic [NUM_TAGS-1:0] high_onehot;
   logic                second_low_valid;
+  logic [NUM_TAGS-1:0] second_low_onehot;
   logic [INDEX_W-1:0]  second_low_index;
   logic [NUM_TAGS-1:0] second_high_reversed;
   logic [INDEX_W-1:0]  second_high_reversed_index;
@@ -47,18 +53,22 @@ module mkc_fp_ready_queue #(
   logic                bypass;
   logic [SLOTS-1:0]    slot_valid;
   logic [INDEX_W-1:0]  slot_index [SLOTS];
-  logic [INDEX_W-1:0]  slot_position [SLOTS];
+  logic [INDEX_W-1:0]  ranked_index [SLOTS];
   logic [2:0]          push_count;
+  logic [BANK_W-1:0]   bank_rank [SLOTS];
+  logic [SLOTS-1:0]    bank_write;
+  logic [ROW_W-1:0]    bank_row [SLOTS];
+  logic [INDEX_W-1:0]  bank_data [SLOTS];
   logic [NUM_TAGS-1:0] push_vec;
   logic [NUM_TAGS-1:0] pop_vec;
 
-  function automatic logic [INDEX_W-1:0] advance(logic [INDEX_W-1:0] pointer, logic [2:0] step);
-    logic [INDEX_W:0] sum;
-    sum = {1'b0, pointer} + (INDEX_W + 1)'(step);
-    if (sum >= (INDEX_W + 1)'(DEPTH)) begin
-      sum = sum - (INDEX_W + 1)'(DEPTH);
+  function automatic logic [PLACE_W-1:0] advance(logic [PLACE_W-1:0] place, logic [2:0] step);
+    logic [PLACE_W:0] sum;
+    sum = {1'b0, place} + (PLACE_W + 1)'(step);
+    if (sum >= (PLACE_W + 1)'(DEPTH)) begin
+      sum = sum - (PLACE_W + 1)'(DEPTH);
     end
-    return sum[INDEX_W-1:0];
+    return sum[PLACE_W-1:0];
   endfunction
 
   function automatic logic [NUM_TAGS-1:0] reverse(logic [NUM_TAGS-1:0] value);
@@ -94,15 +104,14 @@ module mkc_fp_ready_queue #(
     .index_o  (high_reversed_index)
   );
 
-  assign high_index  = INDEX_W'(NUM_TAGS - 1) - high_reversed_index;
-  assign high_onehot = reverse(high_reversed);
+  assign high_index = INDEX_W'(NUM_TAGS - 1) - high_reversed_index;
 
   mkc_find_first #(
     .N(NUM_TAGS)
   ) u_second_low (
     .req_i    (fresh & ~low_onehot),
     .valid_o  (second_low_valid),
-    .onehot_o (),
+    .onehot_o (second_low_onehot),
     .index_o  (second_low_index)
   );
 
@@ -124,7 +133,7 @@ module mkc_fp_ready_queue #(
   // HEAD
   // An entry whose request has dropped (the line was aborted) is stale and is popped unsent.
   assign head_valid = (count_q != '0);
-  assign head_index = entry_q[head_q];
+  assign head_index = bank_q[head_q[BANK_W-1:0]][ROW_W'(head_q >> BANK_W)];
   assign head_fresh = ready_vec[head_index];
 
   assign out_valid = head_valid ? head_fresh : low_valid;
@@ -134,7 +143,8 @@ module mkc_fp_ready_queue #(
 
   // PUSH
   // Slots in order: lowest, highest, second lowest, second highest. A bypassed lowest tag
-  // leaves its slot empty and the others move up.
+  // leaves its slot empty and the others move up. The k-th tag pushed goes to the bank k
+  // places after the tail.
   assign slot_valid    = {has_four, has_three, has_two, low_valid & ~bypass};
   assign slot_index[0] = low_index;
   assign slot_index[1] = high_index;
@@ -143,9 +153,20 @@ module mkc_fp_ready_queue #(
 
   always_comb begin
     for (int unsigned k = 0; k < SLOTS; k++) begin
-      slot_position[k] = advance(tail_q, 3'((k == 0) ? 0 : (slot_valid[0] ? k : k - 1)));
+      ranked_index[k] = slot_valid[0] ? slot_index[k] : slot_index[(k+1)%SLOTS];
     end
     push_count = 3'(slot_valid[0]) + 3'(slot_valid[1]) + 3'(slot_valid[2]) + 3'(slot_valid[3]);
+  end
+
+  always_comb begin
+    for (int unsigned b = 0; b < SLOTS; b++) begin
+      logic [PLACE_W-1:0] place;
+      bank_rank[b]  = BANK_W'(b) - tail_q[BANK_W-1:0];
+      place         = advance(tail_q, 3'(bank_rank[b]));
+      bank_write[b] = (3'(bank_rank[b]) < push_count);
+      bank_row[b]   = ROW_W'(place >> BANK_W);
+      bank_data[b]  = ranked_index[bank_rank[b]];
+    end
   end
 
   always_comb begin
@@ -154,10 +175,10 @@ module mkc_fp_ready_queue #(
       push_vec |= low_onehot;
     end
     if (slot_valid[1]) begin
-      push_vec |= high_onehot;
+      push_vec |= reverse(high_reversed);
     end
     if (slot_valid[2]) begin
-      push_vec |= NUM_TAGS'(1) << second_low_index;
+      push_vec |= second_low_onehot;
     end
     if (slot_valid[3]) begin
       push_vec |= reverse(second_high_reversed);
@@ -187,11 +208,9 @@ module mkc_fp_ready_queue #(
   end
 
   always_ff @(posedge clk) begin
-    for (int unsigned e = 0; e < DEPTH; e++) begin
-      for (int unsigned k = 0; k < SLOTS; k++) begin
-        if (slot_valid[k] && (slot_position[k] == INDEX_W'(e))) begin
-          entry_q[e] <= slot_index[k];
-        end
+    for (int unsigned b = 0; b < SLOTS; b++) begin
+      if (bank_write[b]) begin
+        bank_q[b][bank_row[b]] <= bank_data[b];
       end
     end
   end

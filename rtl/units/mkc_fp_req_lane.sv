@@ -17,14 +17,11 @@ module mkc_fp_req_lane
   input  mkc_line_addr_t      line_addr [NUM_TAGS],
   output mkc_tag_event_t      req_sent,
 
-  // RETRY QUEUE
+  // RETRY LISTS
   input  logic [NUM_TAGS-1:0] resend_vec,        // resends waiting from earlier cycles
   input  mkc_idx_event_t      pop_now,           // matched by a credit grant this cycle
-  input  logic                fast_valid,        // and sent from its formatted copy
-  input  mkc_fab_req_t        fast_req,
+  input  mkc_slice_t          pop_slice,
   output logic [NUM_TAGS-1:0] resend_take_vec,   // one-hot, waiting resend sent this cycle
-  output mkc_idx_event_t      slice_write,       // request sent this cycle
-  output mkc_slice_t          slice_write_slice,
 
   // FABRIC
   output logic                fab_valid_q,
@@ -40,9 +37,11 @@ module mkc_fp_req_lane
   logic [INDEX_W-1:0]  waiting_index;
   logic                new_valid;
   logic [INDEX_W-1:0]  new_index;
+  logic                pick_popped;
   logic                pick_waiting;
   logic                pick_new;
   logic                pick_valid;
+  logic [INDEX_W-1:0]  queued_index;
   logic [INDEX_W-1:0]  pick_index;
   mkc_line_addr_t      pick_line_addr;
   mkc_req_info_t       pick_info;
@@ -51,16 +50,16 @@ module mkc_fp_req_lane
   // PICK
   // A resend matched in this cycle goes first, then waiting resends, then new requests. No
   // tag goes out twice because the trackers drop a request bit in the cycle after its pick.
-  mkc_rr_arbiter #(
+  // The waiting resends are taken lowest tag first. That keeps the resend bound, because no
+  // new request can be sent and then refused while one waits, so every other tag of the lane
+  // goes ahead of it at most once.
+  mkc_find_first #(
     .N(NUM_TAGS)
-  ) u_resend_arbiter (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .req_i   (resend_vec),
-    .take_i  (1'b1),
-    .valid_o (waiting_valid),
-    .grant_o (waiting_grant),
-    .index_o (waiting_index)
+  ) u_resend_pick (
+    .req_i    (resend_vec),
+    .valid_o  (waiting_valid),
+    .onehot_o (waiting_grant),
+    .index_o  (waiting_index)
   );
 
   mkc_fp_ready_queue #(
@@ -74,14 +73,16 @@ module mkc_fp_req_lane
     .out_take  (pick_new)
   );
 
-  assign pick_waiting = ~fast_valid & waiting_valid;
-  assign pick_new     = ~fast_valid & ~waiting_valid & ~pop_now.valid & new_valid & (credit_count != '0);
-  assign pick_valid   = pick_waiting | pick_new;
-  assign pick_index   = pick_waiting ? waiting_index : new_index;
+  assign pick_popped  = pop_now.valid;
+  assign pick_waiting = ~pop_now.valid & waiting_valid;
+  assign pick_new     = ~pop_now.valid & ~waiting_valid & new_valid & (credit_count != '0);
+  assign pick_valid   = pick_popped | pick_waiting | pick_new;
+  assign queued_index = waiting_valid ? waiting_index : new_index;
+  assign pick_index   = pop_now.valid ? INDEX_W'(pop_now.tag) : queued_index;
 
-  assign req_sent.valid  = fast_valid | pick_valid;
-  assign req_sent.tag    = fast_valid ? pop_now.tag : IDX_W'(pick_index);
-  assign req_sent.resend = fast_valid | pick_waiting;
+  assign req_sent.valid  = pick_valid;
+  assign req_sent.tag    = IDX_W'(pick_index);
+  assign req_sent.resend = pick_popped | pick_waiting;
 
   assign resend_take_vec = waiting_grant & {NUM_TAGS{pick_waiting}};
 
@@ -98,6 +99,8 @@ module mkc_fp_req_lane
   );
 
   // FORMAT
+  // A popped resend takes the slice of the grant that matched it, which keeps the hash off
+  // the path from the port.
   always_comb begin
     pick_line_addr = '0;
     pick_info      = '0;
@@ -109,28 +112,21 @@ module mkc_fp_req_lane
     end
   end
 
-  assign pick_slice = mkc_slice_hash(pick_line_addr, NUM_SLICES);
-
-  // A formatted resend skips the write, since its slice has not changed.
-  assign slice_write.valid = pick_valid;
-  assign slice_write.tag   = IDX_W'(pick_index);
-  assign slice_write_slice = pick_slice;
+  assign pick_slice = pick_popped ? pop_slice : mkc_slice_hash(pick_line_addr, NUM_SLICES);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fab_valid_q <= 1'b0;
     end else begin
-      fab_valid_q <= fast_valid | pick_valid;
+      fab_valid_q <= pick_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fast_valid) begin
-      fab_req_q <= fast_req;
-    end else if (pick_valid) begin
+    if (pick_valid) begin
       fab_req_q.opcode    <= pick_info.opcode;
       fab_req_q.relaxed   <= pick_info.relaxed;
-      fab_req_q.reserved  <= pick_waiting;
+      fab_req_q.reserved  <= pick_popped | pick_waiting;
       fab_req_q.slice     <= pick_slice;
       fab_req_q.tag       <= TAG_W'(TAG_BASE) + TAG_W'(pick_index);
       fab_req_q.line_addr <= pick_line_addr;

@@ -14,29 +14,15 @@ module mkc_fp_retry_queue
   input  logic                       retry_valid,   // decoded
   input  logic                       retry_is_read,
   input  mkc_idx_t                   retry_index,
+  input  mkc_slice_t                 retry_slice,   // slice its request went to
   input  logic                       grant_valid,   // credit grant at the port
   input  mkc_slice_t                 grant_slice,
-
-  // REQUEST CONTENTS
-  input  mkc_req_info_t              wt_fp_req_info [NUM_WR_TRACKERS],
-  input  mkc_req_info_t              rt_fp_req_info [NUM_RD_TRACKERS],
-  input  mkc_line_addr_t             oe_all_wr_line_addr [NUM_WR_TRACKERS],
-  input  mkc_line_addr_t             oe_all_rd_line_addr [NUM_RD_TRACKERS],
-
-  // REQUEST SLICES
-  input  mkc_idx_event_t             wr_slice_write,
-  input  mkc_slice_t                 wr_slice_write_slice,
-  input  mkc_idx_event_t             rd_slice_write,
-  input  mkc_slice_t                 rd_slice_write_slice,
 
   // REQUEST LANES
   output logic [NUM_WR_TRACKERS-1:0] wr_resend_vec,
   output logic [NUM_RD_TRACKERS-1:0] rd_resend_vec,
   output mkc_idx_event_t             wr_pop_now,      // a grant matched a write in this cycle
   output mkc_idx_event_t             rd_pop_now,
-  output logic                       wr_fast_valid,   // and its request is ready to send
-  output logic                       rd_fast_valid,
-  output mkc_fab_req_t               fast_req,
   input  logic [NUM_WR_TRACKERS-1:0] wr_take_vec,
   input  logic [NUM_RD_TRACKERS-1:0] rd_take_vec
 );
@@ -45,9 +31,6 @@ module mkc_fp_retry_queue
   localparam int unsigned COUNT_W = $clog2(NUM_TAGS + 1);
 
   mkc_tag_t             retry_tag;
-  mkc_slice_t           retry_slice;
-  mkc_slice_t           wr_slice_q [NUM_WR_TRACKERS];  // slice of the last request of each tag
-  mkc_slice_t           rd_slice_q [NUM_RD_TRACKERS];
   mkc_tag_t             grant_head;
   mkc_tag_t             grant_next;
 
@@ -66,19 +49,6 @@ module mkc_fp_retry_queue
   logic                 pop_resend;          // head of the grant's slice goes out
   logic                 retry_resend;        // the new retry is resent next cycle
   logic                 grant_head_is_read;
-  logic                 grant_prepared;
-
-  mkc_fab_req_t         prep_q [NUM_SLICES];       // resend of the list head, formatted
-  logic [NUM_SLICES-1:0] prep_valid_q;
-  logic [NUM_SLICES-1:0] listed_vec;
-  logic [NUM_SLICES-1:0] pop_vec;
-  logic                 fill_valid;
-  logic [NUM_SLICES-1:0] fill_onehot;
-  mkc_tag_t             fill_tag;
-  logic                 fill_is_read;
-  mkc_idx_t             fill_index;
-  mkc_line_addr_t       fill_line_addr;
-  mkc_req_info_t        fill_info;
   logic [NUM_TAGS-1:0]  resend_q;
   logic [NUM_TAGS-1:0]  resend_set;
   logic [NUM_TAGS-1:0]  resend_clear;
@@ -86,35 +56,6 @@ module mkc_fp_retry_queue
   // FABRIC TAG
   assign retry_tag = retry_is_read ? TAG_W'(NUM_WR_TRACKERS) + TAG_W'(retry_index)
                                   : TAG_W'(retry_index);
-
-  // REQUEST SLICES
-  // A retry is filed under the slice its request went to, whatever its own slice field says.
-  always_ff @(posedge clk) begin
-    for (int unsigned i = 0; i < NUM_WR_TRACKERS; i++) begin
-      if (wr_slice_write.valid && (wr_slice_write.tag == IDX_W'(i))) begin
-        wr_slice_q[i] <= wr_slice_write_slice;
-      end
-    end
-    for (int unsigned i = 0; i < NUM_RD_TRACKERS; i++) begin
-      if (rd_slice_write.valid && (rd_slice_write.tag == IDX_W'(i))) begin
-        rd_slice_q[i] <= rd_slice_write_slice;
-      end
-    end
-  end
-
-  always_comb begin
-    retry_slice = '0;
-    for (int unsigned i = 0; i < NUM_WR_TRACKERS; i++) begin
-      if (!retry_is_read && (retry_index == IDX_W'(i))) begin
-        retry_slice |= wr_slice_q[i];
-      end
-    end
-    for (int unsigned i = 0; i < NUM_RD_TRACKERS; i++) begin
-      if (retry_is_read && (retry_index == IDX_W'(i))) begin
-        retry_slice |= rd_slice_q[i];
-      end
-    end
-  end
 
   // GRANT SLICE LOOKUP
   always_comb begin
@@ -212,105 +153,21 @@ module mkc_fp_retry_queue
     end
   end
 
-  // PREPARED RESENDS
-  // The head of every list is kept as a formatted request, so a credit grant is matched and
-  // resent from the port in its arrival cycle. The path is a slice decode and an 8-way select.
-  // One head is formatted per cycle from registered state. A pop clears its slice, and a
-  // grant that finds its head not yet formatted leaves the resend to the next cycle.
-  always_comb begin
-    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      listed_vec[s] = listed_q[s];
-      pop_vec[s]    = grant_valid & listed_q[s] & (grant_slice == SLICE_W'(s));
-    end
-  end
-
-  mkc_find_first #(
-    .N(NUM_SLICES)
-  ) u_fill_pick (
-    .req_i    (listed_vec & ~prep_valid_q),
-    .valid_o  (fill_valid),
-    .onehot_o (fill_onehot),
-    .index_o  ()
-  );
-
-  always_comb begin
-    fill_tag = '0;
-    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      if (fill_onehot[s]) begin
-        fill_tag |= head_q[s];
-      end
-    end
-  end
-
-  assign fill_is_read = ({1'b0, fill_tag} >= (TAG_W + 1)'(NUM_WR_TRACKERS));
-  assign fill_index   = fill_is_read ? IDX_W'(fill_tag - TAG_W'(NUM_WR_TRACKERS)) : IDX_W'(fill_tag);
-
-  always_comb begin
-    fill_line_addr = '0;
-    fill_info      = '0;
-    for (int unsigned i = 0; i < NUM_WR_TRACKERS; i++) begin
-      if (!fill_is_read && (fill_index == IDX_W'(i))) begin
-        fill_line_addr |= oe_all_wr_line_addr[i];
-        fill_info |= wt_fp_req_info[i];
-      end
-    end
-    for (int unsigned i = 0; i < NUM_RD_TRACKERS; i++) begin
-      if (fill_is_read && (fill_index == IDX_W'(i))) begin
-        fill_line_addr |= oe_all_rd_line_addr[i];
-        fill_info |= rt_fp_req_info[i];
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      prep_valid_q <= '0;
-    end else if (fill_valid || (pop_vec != '0)) begin
-      prep_valid_q <= (prep_valid_q | fill_onehot) & ~pop_vec;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      if (fill_onehot[s]) begin
-        prep_q[s].opcode    <= fill_info.opcode;
-        prep_q[s].relaxed   <= fill_info.relaxed;
-        prep_q[s].reserved  <= 1'b1;
-        prep_q[s].slice     <= SLICE_W'(s);
-        prep_q[s].tag       <= fill_tag;
-        prep_q[s].line_addr <= fill_line_addr;
-      end
-    end
-  end
-
   // RESEND REQUESTS
-  // A popped head goes out at once when it is formatted and otherwise waits a cycle. A retry
-  // met by a waiting grant is resent a cycle later, because its tracker takes the retry in
-  // this cycle.
+  // A popped head is sent by its lane in the grant's arrival cycle, ahead of everything else
+  // on that lane. A retry met by a waiting grant is resent a cycle later, because its tracker
+  // takes the retry in this cycle.
   assign grant_head_is_read = ({1'b0, grant_head} >= (TAG_W + 1)'(NUM_WR_TRACKERS));
-  assign grant_prepared     = |(pop_vec & prep_valid_q);
-
-  always_comb begin
-    fast_req = '0;
-    for (int unsigned s = 0; s < NUM_SLICES; s++) begin
-      if (grant_slice == SLICE_W'(s)) begin
-        fast_req |= prep_q[s];
-      end
-    end
-  end
 
   assign wr_pop_now.valid = pop_resend & ~grant_head_is_read;
   assign wr_pop_now.tag   = IDX_W'(grant_head);
   assign rd_pop_now.valid = pop_resend & grant_head_is_read;
   assign rd_pop_now.tag   = IDX_W'(grant_head - TAG_W'(NUM_WR_TRACKERS));
-  assign wr_fast_valid    = wr_pop_now.valid & grant_prepared;
-  assign rd_fast_valid    = rd_pop_now.valid & grant_prepared;
 
   always_comb begin
     resend_set = '0;
     for (int unsigned t = 0; t < NUM_TAGS; t++) begin
-      if ((pop_resend && !grant_prepared && (grant_head == TAG_W'(t))) ||
-          (retry_resend && (retry_tag == TAG_W'(t)))) begin
+      if (retry_resend && (retry_tag == TAG_W'(t))) begin
         resend_set[t] = 1'b1;
       end
     end

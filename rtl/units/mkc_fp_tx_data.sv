@@ -5,7 +5,6 @@ module mkc_fp_tx_data
 #(
   parameter int unsigned DATA_WIDTH      = 512,
   parameter int unsigned NUM_WR_TRACKERS = 64,
-  parameter int unsigned NUM_SLICES      = 8,
   localparam int unsigned STRB_W         = DATA_WIDTH / 8,
   localparam int unsigned POISON_W       = DATA_WIDTH / 64
 ) (
@@ -13,10 +12,10 @@ module mkc_fp_tx_data
   input  logic                       rst_n,
   input  logic                       link_up_q,
 
-  // WRITE TRACKER AND ORDERING ENGINE
+  // WRITE TRACKER
   input  logic [NUM_WR_TRACKERS-1:0] wt_fp_data_vec,
-  input  mkc_line_addr_t             oe_all_wr_line_addr [NUM_WR_TRACKERS],
   output mkc_data_sent_t             fp_wt_data_sent,
+  input  mkc_slice_t                 issue_slice_s1,   // slice of the write being read
 
   // WRITE BUFFER
   output logic                       fp_fe_wbuf_rd_valid,
@@ -56,7 +55,6 @@ module mkc_fp_tx_data
   logic [INDEX_W-1:0]         issue_index_s1;
   logic                       issue_beat_s1;
   logic                       issue_last_s1;
-  mkc_line_addr_t             issue_line_s1;
 
   logic                       pipe_valid_q [WBUF_RD_LAT];
   mkc_fab_wdat_t              pipe_header_q [WBUF_RD_LAT];
@@ -139,15 +137,6 @@ module mkc_fp_tx_data
   assign fp_fe_wbuf_rd_tag   = IDX_W'(issue_index_s1);
   assign fp_fe_wbuf_rd_beat  = issue_beat_s1;
 
-  always_comb begin
-    issue_line_s1 = '0;
-    for (int unsigned i = 0; i < NUM_WR_TRACKERS; i++) begin
-      if (issue_index_s1 == INDEX_W'(i)) begin
-        issue_line_s1 |= oe_all_wr_line_addr[i];
-      end
-    end
-  end
-
   // READ LATENCY PIPE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,7 +153,7 @@ module mkc_fp_tx_data
 
   always_ff @(posedge clk) begin
     if (issue_valid_s1) begin
-      pipe_header_q[0].slice <= mkc_slice_hash(issue_line_s1, NUM_SLICES);
+      pipe_header_q[0].slice <= issue_slice_s1;
       pipe_header_q[0].tag   <= TAG_W'(issue_index_s1);
       pipe_header_q[0].beat  <= issue_beat_s1;
       pipe_header_q[0].last  <= issue_last_s1;

@@ -8,6 +8,7 @@ rtl/units/mkc_fp_ready_queue.sv
 rtl/units/mkc_fp_req_lane.sv
 rtl/units/mkc_fp_tx_data.sv
 rtl/units/mkc_fp_rx.sv
+rtl/units/mkc_fp_slice_table.sv
 rtl/units/mkc_fp_retry_queue.sv
 rtl/units/mkc_fabric_port.sv
 dv/checkers/mkc_fabric_port_checker.sv
