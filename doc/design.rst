@@ -380,16 +380,32 @@ that rises in cycle n is therefore at the port in cycle n+1 when the lane is
 free.
 
 Strict writes commit in order, so a line requested late holds back every
-younger write of its stream. We keep new requests in ready order with a queue
-of tags per lane (``mkc_fp_ready_queue``) that holds each tag at most once. A
-tag is fresh when its request bit is set and it has no entry. At most four
-lines can become ready in one cycle: a W line and the unblocks from a write
-retire, a drop retire and a read release. The two lowest and two highest fresh
-tags are found in parallel and enter together, and any fifth would wait a
-cycle. When the queue is empty the lowest fresh tag goes out at once without
-entering it. An entry whose request bit has dropped (its line was aborted
-before it was sent) is popped unsent. If that tag becomes ready again while
-the stale entry still waits, it keeps the older place.
+younger write of its stream. We therefore send new requests in ready order,
+kept per lane by ``mkc_fp_ready_queue``:
+
+* The tags whose request bits rise in one cycle form a group. Each tag holds
+  the number of its group, and two counters give the oldest open group (head)
+  and the number of the next one (tail).
+* Each cycle the lane takes the lowest ready tag of the head group, a compare
+  of every tag's group number with the head and one priority pick over the
+  lane's tags.
+* When no tag waits, the lowest ready tag goes out at once without joining a
+  group.
+* The head moves on in the cycle its last tag leaves, so the lane does not
+  lose a cycle between groups.
+
+A tag whose request bit has dropped (its line was aborted before it was sent)
+is stale. It leaves when its group reaches the head, and if its line becomes
+ready again before then it keeps the older place. Every open group holds at
+least one waiting tag, so at most ``NUM_TAGS`` groups are open and a group
+number one bit wider than the tag index never aliases. Any number of lines can
+become ready in one cycle.
+
+The slices of the requests are kept in ``mkc_fp_slice_table``, three bits per
+tag written from the output registers of the lanes. The retry lists, the data
+channel header and the acknowledge read their slice there instead of hashing
+a line address again. A retry is decoded two cycles after its request was at
+the port at the earliest, so the table always holds the slice in time.
 
 The data channel picks a granted tag round robin when it holds a data credit,
 reads the buffer rows and sends one flit per cycle. Each row read takes its
@@ -417,23 +433,26 @@ on ``fp_rt_rx_dat`` (``mkc_rx_dat_t``).
 
 The retry lists are one linked list per slice through a next pointer per tag,
 with a head and tail per slice and a count of unmatched credit grants. A retry
-is filed under the slice of its own request (the hash), not the message field.
-A credit grant with a slice of ``NUM_SLICES`` or more is a protocol error.
+is filed under the slice of its own request from the slice table, not under
+the message field. A credit grant with a slice of ``NUM_SLICES`` or more is a
+protocol error.
 
 A retried write holds back every younger write of its stream until its
 resend completes, so the resend path is kept short. Credit grants are matched
-in their arrival cycle, ahead of the input register, and the head of every
-list is kept as a formatted request (one head is formatted per cycle). A grant
-at the port in cycle n whose head is formatted is at the port as a resend in
-cycle n+1. The input path is a slice decode and an 8-way select into the
-request register. The list update behind it also reads the next pointer of the
-popped head, a select across all tags. Neither these paths nor the one-stage
-request pick have been through synthesis yet. A grant whose head is not yet formatted, for example the
-second of two grants to one slice in consecutive cycles, leaves its resend to
-the next cycle. A retry that meets an unmatched grant is also resent in the
-next cycle, because its tracker takes the retry in the decode cycle. Resends
-that wait are kept as one bit per tag. A matched resend keeps new requests off
-its lane in its matching cycle.
+in their arrival cycle, ahead of the input register. The popped head goes to
+its lane as ``pop_now`` and is picked in the same cycle ahead of everything
+else on the lane, with the grant's slice, so a grant at the port in cycle n
+puts its resend at the port in cycle n+1. The path from the port is a slice
+decode and an 8-way select of the list head, followed by the lane's read of
+the line address. The list update also reads the next pointer of the popped
+head, a select across all tags.
+
+A retry that meets an unmatched grant is resent in the next cycle, because its
+tracker takes the retry in the decode cycle. Such resends wait as one bit per
+tag and go lowest tag first, after any popped head on their lane. No new
+request of the lane goes while one waits, and the home must accept every
+resend, so every other tag of the lane goes ahead of a waiting resend at most
+once.
 
 Containment
 ===========
@@ -873,11 +892,10 @@ reason they are not behind ``mkc_ram_1r1w``.
 At 128 trackers the age matrix grows to 16,384 bits and the read line
 addresses to 5,376, and both stay in flops for the reasons above.
 
-Two units are larger than their function needs. Most of the containment
-unit's 123,128 cells are the tracker-address multiplexer behind each error
-source, which the log records use to capture their line address at the event.
-Most of the fabric port's are the two ready-order queues and the ready-made
-resend at each retry list head. The README lists both.
+The containment unit is larger than its function needs. Most of its 123,128
+cells are the tracker-address multiplexer behind each error source, which the
+log records use to capture their line address at the event. The README lists
+it.
 
 Timing at 3.0 ns
 ================

@@ -51,10 +51,10 @@ module mkc_fabric_port_checker
   input logic [CREDIT_W-1:0]        wr_lane_credit,
   input logic [CREDIT_W-1:0]        rd_lane_credit,
   input logic [CREDIT_W-1:0]        data_credit,
-  input logic [NUM_WR_TRACKERS-1:0] wr_queued,         // tags with a ready-order entry
+  input logic [NUM_WR_TRACKERS-1:0] wr_queued,         // tags waiting in a ready group
   input logic [NUM_RD_TRACKERS-1:0] rd_queued,
-  input int unsigned                wr_queue_count,
-  input int unsigned                rd_queue_count
+  input int unsigned                wr_open_groups,    // tail minus head, modulo the width
+  input int unsigned                rd_open_groups
 );
 
   localparam int unsigned NUM_TAGS = NUM_WR_TRACKERS + NUM_RD_TRACKERS;
@@ -242,18 +242,21 @@ module mkc_fabric_port_checker
   assert property (rd_oldest_ready_first);
 
   // READY-ORDER QUEUES
-  // Each tag holds at most one entry, so the entry count is the number of queued tags.
-  property wr_queue_count_matches;
-    @(posedge clk) disable iff (!rst_n) wr_queue_count == $countones(wr_queued);
+  // Every open group holds a waiting tag, so no more groups are open than tags wait, and
+  // none is open when none waits.
+  property wr_groups_held;
+    @(posedge clk) disable iff (!rst_n)
+      (wr_open_groups <= $countones(wr_queued)) && ((wr_open_groups == 0) == (wr_queued == '0));
   endproperty
-  assert_wr_queue_count_matches :
-  assert property (wr_queue_count_matches);
+  assert_wr_groups_held :
+  assert property (wr_groups_held);
 
-  property rd_queue_count_matches;
-    @(posedge clk) disable iff (!rst_n) rd_queue_count == $countones(rd_queued);
+  property rd_groups_held;
+    @(posedge clk) disable iff (!rst_n)
+      (rd_open_groups <= $countones(rd_queued)) && ((rd_open_groups == 0) == (rd_queued == '0));
   endproperty
-  assert_rd_queue_count_matches :
-  assert property (rd_queue_count_matches);
+  assert_rd_groups_held :
+  assert property (rd_groups_held);
 
   // RESENDS AHEAD
   // A resend matched in this cycle or waiting keeps new requests off its lane. A matched
@@ -575,6 +578,6 @@ bind mkc_fabric_port mkc_fabric_port_checker #(
   .data_credit       (u_tx_data.credit_count),
   .wr_queued         (u_wr_lane.u_ready_queue.queued_q),
   .rd_queued         (u_rd_lane.u_ready_queue.queued_q),
-  .wr_queue_count    (32'(u_wr_lane.u_ready_queue.count_q)),
-  .rd_queue_count    (32'(u_rd_lane.u_ready_queue.count_q))
+  .wr_open_groups    ((32'(u_wr_lane.u_ready_queue.tail_q) - 32'(u_wr_lane.u_ready_queue.head_q)) % (32'd1 << $bits(u_wr_lane.u_ready_queue.tail_q))),
+  .rd_open_groups    ((32'(u_rd_lane.u_ready_queue.tail_q) - 32'(u_rd_lane.u_ready_queue.head_q)) % (32'd1 << $bits(u_rd_lane.u_ready_queue.tail_q)))
 );
