@@ -397,9 +397,9 @@ kept per lane by ``mkc_fp_ready_queue``:
 A tag whose request bit has dropped (its line was aborted before it was sent)
 is stale. It leaves when its group reaches the head, and if its line becomes
 ready again before then it keeps the older place. Every open group holds at
-least one waiting tag, so at most ``NUM_TAGS`` groups are open and a group
-number one bit wider than the tag index never aliases. Any number of lines can
-become ready in one cycle.
+least one waiting tag, and a group opens only for a tag that does not wait,
+so group numbers as wide as the tag index never alias. Any number of lines
+can become ready in one cycle.
 
 The slices of the requests are kept in ``mkc_fp_slice_table``, three bits per
 tag written from the output registers of the lanes. The retry lists, the data
@@ -432,9 +432,12 @@ data flit. A grant or retry whose bit is clear is dropped and reported on
 on ``fp_rt_rx_dat`` (``mkc_rx_dat_t``).
 
 The retry lists are one linked list per slice through a next pointer per tag,
-with a head and tail per slice and a count of unmatched credit grants. A retry
-is filed under the slice of its own request from the slice table, not under
-the message field. A credit grant with a slice of ``NUM_SLICES`` or more is a
+with a head and tail per slice and a count of unmatched credit grants. The
+next pointer shares its register with the tag's ready group in the lane. A tag
+waits for its first send or for its resend but never for both, because its
+request bit stays low from the send until the resend has gone. A retry is
+filed under the slice of its own request from the slice table, not under the
+message field. A credit grant with a slice of ``NUM_SLICES`` or more is a
 protocol error.
 
 A retried write holds back every younger write of its stream until its
@@ -449,10 +452,11 @@ head, a select across all tags.
 
 A retry that meets an unmatched grant is resent in the next cycle, because its
 tracker takes the retry in the decode cycle. Such resends wait as one bit per
-tag and go lowest tag first, after any popped head on their lane. No new
-request of the lane goes while one waits, and the home must accept every
-resend, so every other tag of the lane goes ahead of a waiting resend at most
-once.
+tag and go lowest tag first, after any popped head on their lane. They share
+the lane's priority pick with the head group and take it whenever one waits.
+No new request of the lane goes while one waits, and the home must accept
+every resend, so every other tag of the lane goes ahead of a waiting resend at
+most once.
 
 Containment
 ===========

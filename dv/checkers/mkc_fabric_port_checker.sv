@@ -51,6 +51,8 @@ module mkc_fabric_port_checker
   input logic [CREDIT_W-1:0]        wr_lane_credit,
   input logic [CREDIT_W-1:0]        rd_lane_credit,
   input logic [CREDIT_W-1:0]        data_credit,
+  input mkc_idx_event_t             retry_wr_link_write,
+  input mkc_idx_event_t             retry_rd_link_write,
   input logic [NUM_WR_TRACKERS-1:0] wr_queued,         // tags waiting in a ready group
   input logic [NUM_RD_TRACKERS-1:0] rd_queued,
   input int unsigned                wr_open_groups,    // tail minus head, modulo the width
@@ -242,21 +244,36 @@ module mkc_fabric_port_checker
   assert property (rd_oldest_ready_first);
 
   // READY-ORDER QUEUES
-  // Every open group holds a waiting tag, so no more groups are open than tags wait, and
-  // none is open when none waits.
+  // Every open group holds a waiting tag. The count of open groups is read modulo the
+  // group width, so it shows 0 when every tag waits in a group of its own.
   property wr_groups_held;
     @(posedge clk) disable iff (!rst_n)
-      (wr_open_groups <= $countones(wr_queued)) && ((wr_open_groups == 0) == (wr_queued == '0));
+      (wr_open_groups <= $countones(wr_queued)) && ((wr_queued == '0) -> (wr_open_groups == 0));
   endproperty
   assert_wr_groups_held :
   assert property (wr_groups_held);
 
   property rd_groups_held;
     @(posedge clk) disable iff (!rst_n)
-      (rd_open_groups <= $countones(rd_queued)) && ((rd_open_groups == 0) == (rd_queued == '0));
+      (rd_open_groups <= $countones(rd_queued)) && ((rd_queued == '0) -> (rd_open_groups == 0));
   endproperty
   assert_rd_groups_held :
   assert property (rd_groups_held);
+
+  // A tag's register holds its ready group or its retry list link, never both.
+  property wr_link_not_queued;
+    @(posedge clk) disable iff (!rst_n)
+      retry_wr_link_write.valid |-> !wr_queued[retry_wr_link_write.tag];
+  endproperty
+  assert_wr_link_not_queued :
+  assert property (wr_link_not_queued);
+
+  property rd_link_not_queued;
+    @(posedge clk) disable iff (!rst_n)
+      retry_rd_link_write.valid |-> !rd_queued[retry_rd_link_write.tag];
+  endproperty
+  assert_rd_link_not_queued :
+  assert property (rd_link_not_queued);
 
   // RESENDS AHEAD
   // A resend matched in this cycle or waiting keeps new requests off its lane. A matched

@@ -88,6 +88,11 @@ module mkc_fabric_port
   logic                port_credit_grant;
   logic [NWR-1:0]      wr_lane_resend_take_vec;
   logic [NRD-1:0]      rd_lane_resend_take_vec;
+  mkc_idx_event_t      retry_wr_link_write;
+  mkc_idx_event_t      retry_rd_link_write;
+  mkc_tag_t            retry_link_write_data;
+  mkc_tag_t            wr_lane_link [NWR];
+  mkc_tag_t            rd_lane_link [NRD];
   mkc_idx_event_t      wr_lane_rx_sent;
   mkc_idx_event_t      rd_lane_rx_sent;
   mkc_err_event_t      rx_cu_err_q;
@@ -127,6 +132,9 @@ module mkc_fabric_port
     .pop_now         (retry_wr_pop_now),
     .pop_slice       (fab_rxreq.slice),
     .resend_take_vec (wr_lane_resend_take_vec),
+    .link_write      (retry_wr_link_write),
+    .link_write_data (retry_link_write_data),
+    .link_q          (wr_lane_link),
     .fab_valid_q     (fab_txreq_wr_valid),
     .fab_req_q       (fab_txreq_wr),
     .fab_credit      (fab_txreq_wr_credit)
@@ -149,6 +157,9 @@ module mkc_fabric_port
     .pop_now         (retry_rd_pop_now),
     .pop_slice       (fab_rxreq.slice),
     .resend_take_vec (rd_lane_resend_take_vec),
+    .link_write      (retry_rd_link_write),
+    .link_write_data (retry_link_write_data),
+    .link_q          (rd_lane_link),
     .fab_valid_q     (fab_txreq_rd_valid),
     .fab_req_q       (fab_txreq_rd),
     .fab_credit      (fab_txreq_rd_credit)
@@ -299,7 +310,12 @@ module mkc_fabric_port
     .wr_pop_now    (retry_wr_pop_now),
     .rd_pop_now    (retry_rd_pop_now),
     .wr_take_vec   (wr_lane_resend_take_vec),
-    .rd_take_vec   (rd_lane_resend_take_vec)
+    .rd_take_vec   (rd_lane_resend_take_vec),
+    .wr_link_write   (retry_wr_link_write),
+    .rd_link_write   (retry_rd_link_write),
+    .link_write_data (retry_link_write_data),
+    .wr_link         (wr_lane_link),
+    .rd_link         (rd_lane_link)
   );
 
 endmodule

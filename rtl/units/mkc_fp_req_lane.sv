@@ -22,6 +22,9 @@ module mkc_fp_req_lane
   input  mkc_idx_event_t      pop_now,           // matched by a credit grant this cycle
   input  mkc_slice_t          pop_slice,
   output logic [NUM_TAGS-1:0] resend_take_vec,   // one-hot, waiting resend sent this cycle
+  input  mkc_idx_event_t      link_write,        // list link of a tag of this lane
+  input  mkc_tag_t            link_write_data,
+  output mkc_tag_t            link_q [NUM_TAGS],
 
   // FABRIC
   output logic                fab_valid_q,
@@ -32,16 +35,14 @@ module mkc_fp_req_lane
   localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
 
   logic [CREDIT_W-1:0] credit_count;
-  logic                waiting_valid;
-  logic [NUM_TAGS-1:0] waiting_grant;
-  logic [INDEX_W-1:0]  waiting_index;
-  logic                new_valid;
-  logic [INDEX_W-1:0]  new_index;
+  logic                queued_valid;
+  logic                queued_resend;
+  logic [INDEX_W-1:0]  queued_index;
+  logic [NUM_TAGS-1:0] queued_onehot;
   logic                pick_popped;
   logic                pick_waiting;
   logic                pick_new;
   logic                pick_valid;
-  logic [INDEX_W-1:0]  queued_index;
   logic [INDEX_W-1:0]  pick_index;
   mkc_line_addr_t      pick_line_addr;
   mkc_req_info_t       pick_info;
@@ -53,38 +54,36 @@ module mkc_fp_req_lane
   // The waiting resends are taken lowest tag first. That keeps the resend bound, because no
   // new request can be sent and then refused while one waits, so every other tag of the lane
   // goes ahead of it at most once.
-  mkc_find_first #(
-    .N(NUM_TAGS)
-  ) u_resend_pick (
-    .req_i    (resend_vec),
-    .valid_o  (waiting_valid),
-    .onehot_o (waiting_grant),
-    .index_o  (waiting_index)
-  );
-
   mkc_fp_ready_queue #(
-    .NUM_TAGS(NUM_TAGS)
+    .NUM_TAGS (NUM_TAGS),
+    .LINK_W   (TAG_W)
   ) u_ready_queue (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .ready_vec (req_vec),
-    .out_valid (new_valid),
-    .out_index (new_index),
-    .out_take  (pick_new)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ready_vec        (req_vec),
+    .resend_vec       (resend_vec),
+    .out_valid        (queued_valid),
+    .out_resend       (queued_resend),
+    .out_index        (queued_index),
+    .out_onehot       (queued_onehot),
+    .out_take         (pick_new),
+    .link_write       (link_write.valid),
+    .link_write_index (INDEX_W'(link_write.tag)),
+    .link_write_data  (link_write_data),
+    .link_q           (link_q)
   );
 
   assign pick_popped  = pop_now.valid;
-  assign pick_waiting = ~pop_now.valid & waiting_valid;
-  assign pick_new     = ~pop_now.valid & ~waiting_valid & new_valid & (credit_count != '0);
+  assign pick_waiting = ~pop_now.valid & queued_valid & queued_resend;
+  assign pick_new     = ~pop_now.valid & queued_valid & ~queued_resend & (credit_count != '0);
   assign pick_valid   = pick_popped | pick_waiting | pick_new;
-  assign queued_index = waiting_valid ? waiting_index : new_index;
   assign pick_index   = pop_now.valid ? INDEX_W'(pop_now.tag) : queued_index;
 
   assign req_sent.valid  = pick_valid;
   assign req_sent.tag    = IDX_W'(pick_index);
   assign req_sent.resend = pick_popped | pick_waiting;
 
-  assign resend_take_vec = waiting_grant & {NUM_TAGS{pick_waiting}};
+  assign resend_take_vec = queued_onehot & {NUM_TAGS{pick_waiting}};
 
   // LANE CREDIT
   mkc_fp_tx_credit #(

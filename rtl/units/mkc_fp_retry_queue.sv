@@ -24,7 +24,15 @@ module mkc_fp_retry_queue
   output mkc_idx_event_t             wr_pop_now,      // a grant matched a write in this cycle
   output mkc_idx_event_t             rd_pop_now,
   input  logic [NUM_WR_TRACKERS-1:0] wr_take_vec,
-  input  logic [NUM_RD_TRACKERS-1:0] rd_take_vec
+  input  logic [NUM_RD_TRACKERS-1:0] rd_take_vec,
+
+  // LIST LINKS
+  // The links sit in the lanes, in the register that holds a waiting tag's ready group.
+  output mkc_idx_event_t             wr_link_write,
+  output mkc_idx_event_t             rd_link_write,
+  output mkc_tag_t                   link_write_data,
+  input  mkc_tag_t                   wr_link [NUM_WR_TRACKERS],   // valid while listed
+  input  mkc_tag_t                   rd_link [NUM_RD_TRACKERS]
 );
 
   localparam int unsigned NUM_TAGS = NUM_WR_TRACKERS + NUM_RD_TRACKERS;
@@ -34,7 +42,6 @@ module mkc_fp_retry_queue
   mkc_tag_t             grant_head;
   mkc_tag_t             grant_next;
 
-  mkc_tag_t             next_q [NUM_TAGS];   // list link, valid while the tag is listed
   mkc_tag_t             head_q [NUM_SLICES];
   mkc_tag_t             tail_q [NUM_SLICES];
   logic                 listed_q [NUM_SLICES];
@@ -69,9 +76,14 @@ module mkc_fp_retry_queue
 
   always_comb begin
     grant_next = '0;
-    for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+    for (int unsigned t = 0; t < NUM_WR_TRACKERS; t++) begin
       if (grant_head == TAG_W'(t)) begin
-        grant_next |= next_q[t];
+        grant_next |= wr_link[t];
+      end
+    end
+    for (int unsigned t = 0; t < NUM_RD_TRACKERS; t++) begin
+      if (grant_head == TAG_W'(NUM_WR_TRACKERS + t)) begin
+        grant_next |= rd_link[t];
       end
     end
   end
@@ -145,13 +157,11 @@ module mkc_fp_retry_queue
   end
 
   // LINKS
-  always_ff @(posedge clk) begin
-    for (int unsigned t = 0; t < NUM_TAGS; t++) begin
-      if (append && (append_tail == TAG_W'(t))) begin
-        next_q[t] <= retry_tag;
-      end
-    end
-  end
+  assign link_write_data     = retry_tag;
+  assign wr_link_write.valid = append & ({1'b0, append_tail} < (TAG_W + 1)'(NUM_WR_TRACKERS));
+  assign wr_link_write.tag   = IDX_W'(append_tail);
+  assign rd_link_write.valid = append & ({1'b0, append_tail} >= (TAG_W + 1)'(NUM_WR_TRACKERS));
+  assign rd_link_write.tag   = IDX_W'(append_tail - TAG_W'(NUM_WR_TRACKERS));
 
   // RESEND REQUESTS
   // A popped head is sent by its lane in the grant's arrival cycle, ahead of everything else
