@@ -45,14 +45,18 @@ module mkc_fabric_port_checker
   input logic [NUM_RD_TRACKERS-1:0] retry_rd_resend_vec,
   input mkc_idx_event_t             retry_wr_pop_now,
   input mkc_idx_event_t             retry_rd_pop_now,
-  input logic                       retry_wr_fast_valid,
-  input logic                       retry_rd_fast_valid,
   input logic                       port_credit_grant,
   input logic                       retry_pop_resend,    // a grant meets a listed retry
   input logic                       retry_grant_ahead,   // a retry meets an unmatched grant
   input logic [CREDIT_W-1:0]        wr_lane_credit,
   input logic [CREDIT_W-1:0]        rd_lane_credit,
-  input logic [CREDIT_W-1:0]        data_credit
+  input logic [CREDIT_W-1:0]        data_credit,
+  input mkc_idx_event_t             retry_wr_link_write,
+  input mkc_idx_event_t             retry_rd_link_write,
+  input logic [NUM_WR_TRACKERS-1:0] wr_queued,         // tags waiting in a ready group
+  input logic [NUM_RD_TRACKERS-1:0] rd_queued,
+  input int unsigned                wr_open_groups,    // tail minus head, modulo the width
+  input int unsigned                rd_open_groups
 );
 
   localparam int unsigned NUM_TAGS = NUM_WR_TRACKERS + NUM_RD_TRACKERS;
@@ -239,9 +243,41 @@ module mkc_fabric_port_checker
   assert_rd_oldest_ready_first :
   assert property (rd_oldest_ready_first);
 
+  // READY-ORDER QUEUES
+  // Every open group holds a waiting tag. The count of open groups is read modulo the
+  // group width, so it shows 0 when every tag waits in a group of its own.
+  property wr_groups_held;
+    @(posedge clk) disable iff (!rst_n)
+      (wr_open_groups <= $countones(wr_queued)) && ((wr_queued == '0) -> (wr_open_groups == 0));
+  endproperty
+  assert_wr_groups_held :
+  assert property (wr_groups_held);
+
+  property rd_groups_held;
+    @(posedge clk) disable iff (!rst_n)
+      (rd_open_groups <= $countones(rd_queued)) && ((rd_queued == '0) -> (rd_open_groups == 0));
+  endproperty
+  assert_rd_groups_held :
+  assert property (rd_groups_held);
+
+  // A tag's register holds its ready group or its retry list link, never both.
+  property wr_link_not_queued;
+    @(posedge clk) disable iff (!rst_n)
+      retry_wr_link_write.valid |-> !wr_queued[retry_wr_link_write.tag];
+  endproperty
+  assert_wr_link_not_queued :
+  assert property (wr_link_not_queued);
+
+  property rd_link_not_queued;
+    @(posedge clk) disable iff (!rst_n)
+      retry_rd_link_write.valid |-> !rd_queued[retry_rd_link_write.tag];
+  endproperty
+  assert_rd_link_not_queued :
+  assert property (rd_link_not_queued);
+
   // RESENDS AHEAD
   // A resend matched in this cycle or waiting keeps new requests off its lane. A matched
-  // resend goes at once from its formatted copy or waits to the next cycle.
+  // resend goes out in its matching cycle and is at the port in the next.
   property wr_resend_ahead;
     @(posedge clk) disable iff (!rst_n)
       fp_all_wr_req_sent.valid && !fp_all_wr_req_sent.resend |->
@@ -258,51 +294,61 @@ module mkc_fabric_port_checker
   assert_rd_resend_ahead :
   assert property (rd_resend_ahead);
 
-  property wr_fast_resend_sent;
+  property wr_popped_resend_sent;
     @(posedge clk) disable iff (!rst_n)
-      retry_wr_fast_valid |->
+      retry_wr_pop_now.valid |->
         fp_all_wr_req_sent.valid && fp_all_wr_req_sent.resend &&
         (fp_all_wr_req_sent.tag == retry_wr_pop_now.tag) ##1
         fab_txreq_wr_valid && fab_txreq_wr.reserved &&
         (fab_txreq_wr.tag == TAG_W'($past(
         retry_wr_pop_now.tag
-    )));
+    ))) && (fab_txreq_wr.slice == $past(
+        fab_rxreq.slice
+    ));
   endproperty
-  assert_wr_fast_resend_sent :
-  assert property (wr_fast_resend_sent);
+  assert_wr_popped_resend_sent :
+  assert property (wr_popped_resend_sent);
 
-  property rd_fast_resend_sent;
+  property rd_popped_resend_sent;
     @(posedge clk) disable iff (!rst_n)
-      retry_rd_fast_valid |->
+      retry_rd_pop_now.valid |->
         fp_all_rd_req_sent.valid && fp_all_rd_req_sent.resend &&
         (fp_all_rd_req_sent.tag == retry_rd_pop_now.tag) ##1
         fab_txreq_rd_valid && fab_txreq_rd.reserved &&
         (fab_txreq_rd.tag == TAG_W'(NUM_WR_TRACKERS) + TAG_W'($past(
         retry_rd_pop_now.tag
-    )));
+    ))) && (fab_txreq_rd.slice == $past(
+        fab_rxreq.slice
+    ));
   endproperty
-  assert_rd_fast_resend_sent :
-  assert property (rd_fast_resend_sent);
+  assert_rd_popped_resend_sent :
+  assert property (rd_popped_resend_sent);
 
-  property wr_popped_resend_kept;
+  property pop_has_grant;
     @(posedge clk) disable iff (!rst_n)
-      retry_wr_pop_now.valid && !retry_wr_fast_valid |=>
-        retry_wr_resend_vec[$past(
-        retry_wr_pop_now.tag
-    )];
+      retry_wr_pop_now.valid || retry_rd_pop_now.valid |-> port_credit_grant;
   endproperty
-  assert_wr_popped_resend_kept :
-  assert property (wr_popped_resend_kept);
+  assert_pop_has_grant :
+  assert property (pop_has_grant);
 
-  property rd_popped_resend_kept;
+  // A waiting resend is taken in the first cycle without a matched resend on its lane.
+  property wr_waiting_resend_taken;
     @(posedge clk) disable iff (!rst_n)
-      retry_rd_pop_now.valid && !retry_rd_fast_valid |=>
-        retry_rd_resend_vec[$past(
-        retry_rd_pop_now.tag
-    )];
+      (retry_wr_resend_vec != '0) && !retry_wr_pop_now.valid |->
+        fp_all_wr_req_sent.valid && fp_all_wr_req_sent.resend &&
+        retry_wr_resend_vec[fp_all_wr_req_sent.tag];
   endproperty
-  assert_rd_popped_resend_kept :
-  assert property (rd_popped_resend_kept);
+  assert_wr_waiting_resend_taken :
+  assert property (wr_waiting_resend_taken);
+
+  property rd_waiting_resend_taken;
+    @(posedge clk) disable iff (!rst_n)
+      (retry_rd_resend_vec != '0) && !retry_rd_pop_now.valid |->
+        fp_all_rd_req_sent.valid && fp_all_rd_req_sent.resend &&
+        retry_rd_resend_vec[fp_all_rd_req_sent.tag];
+  endproperty
+  assert_rd_waiting_resend_taken :
+  assert property (rd_waiting_resend_taken);
 
   // TX CREDITS
   for (genvar k = 0; k < TX_CHANNELS; k++) begin : g_tx
@@ -546,5 +592,9 @@ bind mkc_fabric_port mkc_fabric_port_checker #(
   .retry_grant_ahead (u_retry_queue.retry_resend),
   .wr_lane_credit    (u_wr_lane.credit_count),
   .rd_lane_credit    (u_rd_lane.credit_count),
-  .data_credit       (u_tx_data.credit_count)
+  .data_credit       (u_tx_data.credit_count),
+  .wr_queued         (u_wr_lane.u_ready_queue.queued_q),
+  .rd_queued         (u_rd_lane.u_ready_queue.queued_q),
+  .wr_open_groups    ((32'(u_wr_lane.u_ready_queue.tail_q) - 32'(u_wr_lane.u_ready_queue.head_q)) % (32'd1 << $bits(u_wr_lane.u_ready_queue.tail_q))),
+  .rd_open_groups    ((32'(u_rd_lane.u_ready_queue.tail_q) - 32'(u_rd_lane.u_ready_queue.head_q)) % (32'd1 << $bits(u_rd_lane.u_ready_queue.tail_q)))
 );

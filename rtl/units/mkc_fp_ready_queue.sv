@@ -1,197 +1,115 @@
 // Tags of one request lane in the order their lines became ready to request.
 module mkc_fp_ready_queue #(
   parameter int unsigned NUM_TAGS = 64,
+  parameter int unsigned LINK_W   = 8,
   localparam int unsigned INDEX_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1
 ) (
   input  logic                clk,
   input  logic                rst_n,
 
-  input  logic [NUM_TAGS-1:0] ready_vec,   // request bits of the trackers
+  // PICK
+  input  logic [NUM_TAGS-1:0] ready_vec,    // request bits of the trackers
+  input  logic [NUM_TAGS-1:0] resend_vec,   // waiting resends, picked ahead of new requests
   output logic                out_valid,
+  output logic                out_resend,   // the pick is a waiting resend
   output logic [INDEX_W-1:0]  out_index,
-  input  logic                out_take     // out_index is sent this cycle
+  output logic [NUM_TAGS-1:0] out_onehot,
+  input  logic                out_take,     // out_index is sent this cycle as a new request
+
+  // RETRY LIST LINKS
+  input  logic                link_write,
+  input  logic [INDEX_W-1:0]  link_write_index,
+  input  logic [LINK_W-1:0]   link_write_data,
+  output logic [LINK_W-1:0]   link_q [NUM_TAGS]
 );
 
-  localparam int unsigned DEPTH = NUM_TAGS;  // one entry per tag at most
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-  localparam int unsigned SLOTS = 4;
+  // A new group opens only for a tag that does not wait, so fewer than NUM_TAGS groups are
+  // open when it does, and NUM_TAGS group numbers never alias.
+  localparam int unsigned GROUP_W = (NUM_TAGS > 1) ? $clog2(NUM_TAGS) : 1;
 
-  logic [INDEX_W-1:0]  entry_q [DEPTH];
-  logic [INDEX_W-1:0]  head_q;
-  logic [INDEX_W-1:0]  tail_q;
-  logic [COUNT_W-1:0]  count_q;
-  logic [NUM_TAGS-1:0] queued_q;     // tag has an entry, fresh or stale
+  logic [NUM_TAGS-1:0] queued_q;   // tag waits in a group, fresh or stale
+  logic [GROUP_W-1:0]  head_q;     // oldest open group
+  logic [GROUP_W-1:0]  tail_q;     // group opened next
 
   logic [NUM_TAGS-1:0] fresh;
-  logic [NUM_TAGS-1:0] fresh_reversed;
-  logic                low_valid;
-  logic [NUM_TAGS-1:0] low_onehot;
-  logic [INDEX_W-1:0]  low_index;
-  logic [NUM_TAGS-1:0] high_reversed;
-  logic [INDEX_W-1:0]  high_reversed_index;
-  logic [INDEX_W-1:0]  high_index;
-  logic [NUM_TAGS-1:0] high_onehot;
-  logic                second_low_valid;
-  logic [INDEX_W-1:0]  second_low_index;
-  logic [NUM_TAGS-1:0] second_high_reversed;
-  logic [INDEX_W-1:0]  second_high_reversed_index;
-  logic [INDEX_W-1:0]  second_high_index;
-  logic                has_two;
-  logic                has_three;
-  logic                has_four;
-
-  logic                head_valid;
-  logic [INDEX_W-1:0]  head_index;
-  logic                head_fresh;
-  logic                pop;
+  logic                empty;
+  logic [NUM_TAGS-1:0] in_head;
+  logic                resend_waiting;
+  logic [NUM_TAGS-1:0] candidates;
   logic                bypass;
-  logic [SLOTS-1:0]    slot_valid;
-  logic [INDEX_W-1:0]  slot_index [SLOTS];
-  logic [INDEX_W-1:0]  slot_position [SLOTS];
-  logic [2:0]          push_count;
-  logic [NUM_TAGS-1:0] push_vec;
-  logic [NUM_TAGS-1:0] pop_vec;
+  logic [NUM_TAGS-1:0] join_vec;
+  logic [NUM_TAGS-1:0] leave_vec;
+  logic                head_done;
 
-  function automatic logic [INDEX_W-1:0] advance(logic [INDEX_W-1:0] pointer, logic [2:0] step);
-    logic [INDEX_W:0] sum;
-    sum = {1'b0, pointer} + (INDEX_W + 1)'(step);
-    if (sum >= (INDEX_W + 1)'(DEPTH)) begin
-      sum = sum - (INDEX_W + 1)'(DEPTH);
-    end
-    return sum[INDEX_W-1:0];
-  endfunction
-
-  function automatic logic [NUM_TAGS-1:0] reverse(logic [NUM_TAGS-1:0] value);
-    logic [NUM_TAGS-1:0] result;
-    for (int unsigned i = 0; i < NUM_TAGS; i++) begin
-      result[i] = value[NUM_TAGS-1-i];
-    end
-    return result;
-  endfunction
-
-  // NEWLY READY
-  // A W line and three unblocks (write retire, drop retire, read release) can make four lines
-  // ready in one cycle. The lowest and highest two fresh tags are found in parallel, so four
-  // enter together and any more wait a cycle.
-  assign fresh          = ready_vec & ~queued_q;
-  assign fresh_reversed = reverse(fresh);
-
-  mkc_find_first #(
-    .N(NUM_TAGS)
-  ) u_low (
-    .req_i    (fresh),
-    .valid_o  (low_valid),
-    .onehot_o (low_onehot),
-    .index_o  (low_index)
-  );
-
-  mkc_find_first #(
-    .N(NUM_TAGS)
-  ) u_high (
-    .req_i    (fresh_reversed),
-    .valid_o  (),
-    .onehot_o (high_reversed),
-    .index_o  (high_reversed_index)
-  );
-
-  assign high_index  = INDEX_W'(NUM_TAGS - 1) - high_reversed_index;
-  assign high_onehot = reverse(high_reversed);
-
-  mkc_find_first #(
-    .N(NUM_TAGS)
-  ) u_second_low (
-    .req_i    (fresh & ~low_onehot),
-    .valid_o  (second_low_valid),
-    .onehot_o (),
-    .index_o  (second_low_index)
-  );
-
-  mkc_find_first #(
-    .N(NUM_TAGS)
-  ) u_second_high (
-    .req_i    (fresh_reversed & ~high_reversed),
-    .valid_o  (),
-    .onehot_o (second_high_reversed),
-    .index_o  (second_high_reversed_index)
-  );
-
-  assign second_high_index = INDEX_W'(NUM_TAGS - 1) - second_high_reversed_index;
-
-  assign has_two   = second_low_valid;
-  assign has_three = has_two & (second_low_index != high_index);
-  assign has_four  = has_three & (second_high_index != second_low_index);
-
-  // HEAD
-  // An entry whose request has dropped (the line was aborted) is stale and is popped unsent.
-  assign head_valid = (count_q != '0);
-  assign head_index = entry_q[head_q];
-  assign head_fresh = ready_vec[head_index];
-
-  assign out_valid = head_valid ? head_fresh : low_valid;
-  assign out_index = head_valid ? head_index : low_index;
-  assign pop       = head_valid & (out_take | ~head_fresh);
-  assign bypass    = ~head_valid & out_take;
-
-  // PUSH
-  // Slots in order: lowest, highest, second lowest, second highest. A bypassed lowest tag
-  // leaves its slot empty and the others move up.
-  assign slot_valid    = {has_four, has_three, has_two, low_valid & ~bypass};
-  assign slot_index[0] = low_index;
-  assign slot_index[1] = high_index;
-  assign slot_index[2] = second_low_index;
-  assign slot_index[3] = second_high_index;
+  // HEAD GROUP
+  // The tags that become ready in one cycle form a group, and groups go out oldest first.
+  // Inside a group the lowest tag goes first. With nothing waiting, the lowest ready tag
+  // goes out at once without joining a group. The waiting resends share the priority pick
+  // and go first.
+  assign fresh = ready_vec & ~queued_q;
+  assign empty = (queued_q == '0);
 
   always_comb begin
-    for (int unsigned k = 0; k < SLOTS; k++) begin
-      slot_position[k] = advance(tail_q, 3'((k == 0) ? 0 : (slot_valid[0] ? k : k - 1)));
-    end
-    push_count = 3'(slot_valid[0]) + 3'(slot_valid[1]) + 3'(slot_valid[2]) + 3'(slot_valid[3]);
-  end
-
-  always_comb begin
-    push_vec = '0;
-    if (slot_valid[0]) begin
-      push_vec |= low_onehot;
-    end
-    if (slot_valid[1]) begin
-      push_vec |= high_onehot;
-    end
-    if (slot_valid[2]) begin
-      push_vec |= NUM_TAGS'(1) << second_low_index;
-    end
-    if (slot_valid[3]) begin
-      push_vec |= reverse(second_high_reversed);
+    for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+      in_head[t] = queued_q[t] & (link_q[t][GROUP_W-1:0] == head_q);
     end
   end
 
+  assign resend_waiting = (resend_vec != '0);
+
   always_comb begin
-    pop_vec = '0;
-    if (pop) begin
-      pop_vec = NUM_TAGS'(1) << head_index;
+    if (resend_waiting) begin
+      candidates = resend_vec;
+    end else if (empty) begin
+      candidates = fresh;
+    end else begin
+      candidates = in_head & ready_vec;
     end
   end
 
-  // STATE
+  mkc_find_first #(
+    .N(NUM_TAGS)
+  ) u_pick (
+    .req_i    (candidates),
+    .valid_o  (out_valid),
+    .onehot_o (out_onehot),
+    .index_o  (out_index)
+  );
+
+  assign out_resend = resend_waiting;
+  assign bypass     = empty & out_take;
+
+  // GROUP UPDATE
+  // A tag of the head group leaves when it is sent or when its request has dropped (the
+  // line was aborted unsent). A stale tag of a younger group keeps its place, so a line that
+  // becomes ready again goes in its old turn. The head moves on in the cycle its last tag
+  // leaves, which keeps the lane free of a bubble between groups.
+  assign join_vec  = fresh & ~(bypass ? out_onehot : '0);
+  assign leave_vec = (in_head & ~ready_vec) | ((out_take & ~empty) ? out_onehot : '0);
+  assign head_done = ~empty & ((in_head & ~leave_vec) == '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      queued_q <= '0;
       head_q   <= '0;
       tail_q   <= '0;
-      count_q  <= '0;
-      queued_q <= '0;
-    end else if (pop || (push_count != '0)) begin
-      head_q   <= pop ? advance(head_q, 3'd1) : head_q;
-      tail_q   <= advance(tail_q, push_count);
-      count_q  <= count_q + COUNT_W'(push_count) - COUNT_W'(pop);
-      queued_q <= (queued_q & ~pop_vec) | push_vec;
+    end else if ((join_vec != '0) || (leave_vec != '0)) begin
+      queued_q <= (queued_q & ~leave_vec) | join_vec;
+      head_q   <= head_q + GROUP_W'(head_done);
+      tail_q   <= tail_q + GROUP_W'(join_vec != '0);
     end
   end
 
+  // LINKS
+  // One register per tag holds its group number while it waits for its first send and its
+  // retry list link while it waits for a resend. A tag is never in both, because its
+  // request bit stays low from its send until its resend has gone.
   always_ff @(posedge clk) begin
-    for (int unsigned e = 0; e < DEPTH; e++) begin
-      for (int unsigned k = 0; k < SLOTS; k++) begin
-        if (slot_valid[k] && (slot_position[k] == INDEX_W'(e))) begin
-          entry_q[e] <= slot_index[k];
-        end
+    for (int unsigned t = 0; t < NUM_TAGS; t++) begin
+      if (join_vec[t]) begin
+        link_q[t] <= LINK_W'(tail_q);
+      end else if (link_write && (link_write_index == INDEX_W'(t))) begin
+        link_q[t] <= link_write_data;
       end
     end
   end
