@@ -13,9 +13,11 @@ export NUM_CORES ?= $(shell nproc)
 
 # LAYOUT CUTS
 # Each cut is laid out in its own folder, one after the other, because two
-# layouts at once do not fit in memory. The whole block at the small size is
-# too large to lay out, so it is only synthesized, for the gate-level checks.
-PNR_CUTS  ?= order_16x24x4 frontend_small
+# layouts at once do not fit in memory. Every unit of the bridge is in one cut
+# of at most about 35,000 cells. The whole block at the small size is too large
+# to lay out, so it is only synthesized, for the gate-level checks.
+PNR_CUTS  ?= order_16x24x4 frontend_small wr_tracker_32x8 rd_tracker_24x4 fabric_port_default \
+	containment_mixed regs_default
 GATE_CUT  ?= small
 GATE_RUN  := $(REPO)/dv/gate/run.sh
 
