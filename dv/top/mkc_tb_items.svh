@@ -33,6 +33,7 @@ class mkc_tb_line_op;
   longint        age          = -1;  // allocation order among ops of one kind
   bit            must_abort;       // this write failed
   bit            must_not_send;    // a younger strict write committed past it
+  mkc_tb_line_op passed_by;        // younger strict write that committed past it as failed
   bit            may_error;        // a read that containment may answer SLVERR
   bit            must_error;       // a strict read whose fence holds a failed write
   bit            timeout_possible; // response held back far enough to time out

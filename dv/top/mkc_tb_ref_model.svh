@@ -1116,6 +1116,13 @@ class mkc_tb_ref_model;
                      "commit of %s after completion status %0d", op.describe(), op.cmp_status));
       end
       if (op.must_abort) mkc_tb_error($sformatf("commit of failed %s", op.describe()));
+      if (op.passed_by != null) begin
+        mkc_tb_error($sformatf(
+                     "commit of %s, which the strict commit of younger %s passed as failed",
+                     op.describe(),
+                     op.passed_by.describe()
+                     ));
+      end
       foreach (failures[op.stream][position]) begin
         mkc_tb_failure failure = failures[op.stream][position];
         if (failure_forbids_commit(failure, op) && cycle > failure.high + FAIL_COMMIT_WINDOW) begin
@@ -1172,16 +1179,29 @@ class mkc_tb_ref_model;
       mkc_tb_line_op older = stream_writes[op.stream][position];
       if (older.age >= op.age) break;
       if (older.ack_cycle >= 0 && older.ack_cycle < cycle) continue;
-      if (older.req_cycle >= 0 || !older.may_drop) begin
+      if (older.req_cycle < 0 && older.may_drop) begin
+        older.must_not_send = 1;
+      end else if (failed_before(older, op.burst.addr_cycle)) begin
+        if (older.passed_by == null) older.passed_by = op;
+      end else begin
         mkc_tb_error($sformatf(
                      "strict commit of %s while older %s is not acknowledged",
                      op.describe(),
                      older.describe()
                      ));
-      end else begin
-        older.must_not_send = 1;
       end
     end
+  endfunction
+
+  // The write may have failed, or been aborted, before the given cycle. Strict writes accepted
+  // from then on do not wait for it, so one that commits after all was passed illegally.
+  function bit failed_before(mkc_tb_line_op op, longint accepted);
+    foreach (failures[op.stream][position]) begin
+      mkc_tb_failure failure = failures[op.stream][position];
+      if (failure.low >= accepted) continue;
+      if (failure.age == op.age || failure_covers(failure, op)) return 1;
+    end
+    return 0;
   endfunction
 
   function void release_line(longint line, int tag, longint free_from);
