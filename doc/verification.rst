@@ -61,6 +61,11 @@ The three invariants each have a scoreboard:
 * Every accepted AW gets exactly one B and every accepted AR exactly ARLEN+1 R
   beats, and nothing is answered that was not accepted.
 
+A strict commit may pass an older write of its stream that can have failed, or
+been aborted, before the AW of the committing write was accepted. Such a write
+may still wait for a late completion after a re-enable. The model remembers
+the pass and fails the run if the older write commits after all.
+
 A timeout of a tracker that has not sent its request is checked as a window,
 because the ports do not show the cycle t1 in which the tracker became ready.
 The model takes the handshake of the op's last W beat, or of its AR (for a
