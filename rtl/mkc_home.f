@@ -1,0 +1,18 @@
+rtl/common/mkc_fabric_pkg.sv
+rtl/common/mkc_secded_enc.sv
+rtl/common/mkc_secded_dec.sv
+rtl/common/mkc_fifo.sv
+rtl/common/mkc_skid_buffer.sv
+rtl/common/mkc_find_first.sv
+rtl/common/mkc_rr_arbiter.sv
+rtl/common/mkc_ram_1r1w.sv
+rtl/home/mkc_home_pkg.sv
+rtl/home/mkc_hn_ingress.sv
+rtl/home/mkc_hn_pipeline.sv
+rtl/home/mkc_hn_tracker.sv
+rtl/home/mkc_hn_snoop.sv
+rtl/home/mkc_hn_data.sv
+rtl/home/mkc_hn_memory.sv
+rtl/home/mkc_hn_egress.sv
+rtl/home/mkc_hn_regs.sv
+rtl/mkc_home.sv
