@@ -150,6 +150,7 @@ module mkc_home
 
   // PIPELINE SIGNALS
   logic                     pl_in_ready_q;
+  logic                     pl_in_init_done_q;
   mkc_hn_alloc_t            pl_tk_alloc;
   mkc_hn_load_t             pl_tk_load;
   logic                     pl_tk_sf_write_ready_q;
@@ -162,12 +163,16 @@ module mkc_home
   logic [NUM_TRACKERS-1:0]  tk_pl_end;
   logic [NUM_TRACKERS-1:0]  tk_all_free;
   logic                     tk_in_link_clean;
+  logic [NUM_TRACKERS-1:0]  tk_in_answered_q;
+  logic [NUM_TRACKERS-1:0]  tk_in_data_expected_q;
+  logic [NUM_TRACKERS-1:0]  tk_in_ack_expected_q;
   mkc_hn_mem_command_t      tk_mem_command_q;
-  mkc_hn_tx_want_t          tk_eg_want_q [NUM_TRACKERS];
+  mkc_hn_tx_want_t          tk_all_want_q [NUM_TRACKERS];
   mkc_hn_err_event_t        tk_rg_err [TK_ERR_PORTS];
 
   // SNOOP UNIT SIGNALS
   logic                     sn_pl_ready_q;
+  mkc_hn_snoop_expect_t     sn_in_expect_q [NUM_TRACKERS];
   mkc_hn_snoop_done_t       sn_tk_done;
   mkc_hn_snoop_message_t    sn_eg_snoop_q [NUM_CPU_PORTS];
   mkc_hn_err_event_t        sn_rg_err [SN_ERR_PORTS];
@@ -206,7 +211,9 @@ module mkc_home
   mkc_hn_dbuf_read_t        eg_dt_read;
 
   // REGISTER SIGNALS
-  logic [TIMEOUT_W-1:0]     rg_tk_timeout;
+  logic [TIMEOUT_W-1:0]     rg_tk_snoop_timeout;
+  logic [TIMEOUT_W-1:0]     rg_tk_mem_timeout;
+  logic [TIMEOUT_W-1:0]     rg_tk_req_timeout;
 
   // INGRESS
   mkc_hn_ingress #(
@@ -249,11 +256,16 @@ module mkc_home
     .cpu_rxdat_credit         (cpu_rxdat_credit),
     .in_pl_request_q          (in_pl_request_q),
     .pl_in_ready_q            (pl_in_ready_q),
+    .pl_in_init_done_q        (pl_in_init_done_q),
     .tk_all_free              (tk_all_free),
     .in_tk_ack                (in_tk_ack),
     .in_tk_link_abort         (in_tk_link_abort),
     .tk_in_link_clean         (tk_in_link_clean),
+    .tk_in_answered_q         (tk_in_answered_q),
+    .tk_in_data_expected_q    (tk_in_data_expected_q),
+    .tk_in_ack_expected_q     (tk_in_ack_expected_q),
     .in_sn_response           (in_sn_response),
+    .sn_in_expect_q           (sn_in_expect_q),
     .in_dt_write              (in_dt_write),
     .in_dt_write_data         (in_dt_write_data),
     .in_dt_write_mask         (in_dt_write_mask),
@@ -279,6 +291,7 @@ module mkc_home
     .rst_n                  (rst_n),
     .in_pl_request_q        (in_pl_request_q),
     .pl_in_ready_q          (pl_in_ready_q),
+    .pl_in_init_done_q      (pl_in_init_done_q),
     .pl_tk_alloc            (pl_tk_alloc),
     .pl_tk_load             (pl_tk_load),
     .tk_pl_sf_write_q       (tk_pl_sf_write_q),
@@ -311,17 +324,22 @@ module mkc_home
     .in_tk_ack              (in_tk_ack),
     .in_tk_link_abort       (in_tk_link_abort),
     .tk_in_link_clean       (tk_in_link_clean),
+    .tk_in_answered_q       (tk_in_answered_q),
+    .tk_in_data_expected_q  (tk_in_data_expected_q),
+    .tk_in_ack_expected_q   (tk_in_ack_expected_q),
     .sn_tk_done             (sn_tk_done),
     .dt_all_written         (dt_all_written),
     .tk_mem_command_q       (tk_mem_command_q),
     .mem_tk_ready           (mem_tk_ready),
     .mem_tk_read_done       (mem_tk_read_done),
     .mem_tk_write_done      (mem_tk_write_done),
-    .tk_eg_want_q           (tk_eg_want_q),
+    .tk_all_want_q          (tk_all_want_q),
     .eg_tk_grant_sent       (eg_tk_grant_sent),
     .eg_tk_completion_sent  (eg_tk_completion_sent),
     .eg_tk_data_sent        (eg_tk_data_sent),
-    .rg_tk_timeout          (rg_tk_timeout),
+    .rg_tk_snoop_timeout    (rg_tk_snoop_timeout),
+    .rg_tk_mem_timeout      (rg_tk_mem_timeout),
+    .rg_tk_req_timeout      (rg_tk_req_timeout),
     .tk_rg_err              (tk_rg_err)
   );
 
@@ -337,6 +355,7 @@ module mkc_home
     .pl_sn_snoop       (pl_sn_snoop),
     .sn_pl_ready_q     (sn_pl_ready_q),
     .in_sn_response    (in_sn_response),
+    .sn_in_expect_q    (sn_in_expect_q),
     .dt_all_written    (dt_all_written),
     .sn_tk_done        (sn_tk_done),
     .sn_eg_snoop_q     (sn_eg_snoop_q),
@@ -378,7 +397,7 @@ module mkc_home
 
   // MEMORY PORT
   mkc_hn_memory #(
-    .DATA_WIDTH (DATA_WIDTH)
+    .DATA_WIDTH(DATA_WIDTH)
   ) u_memory (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -463,7 +482,7 @@ module mkc_home
     .cpu_txdat_data           (cpu_txdat_data),
     .cpu_txdat_poison         (cpu_txdat_poison),
     .cpu_txdat_credit         (cpu_txdat_credit),
-    .tk_eg_want_q             (tk_eg_want_q),
+    .tk_all_want_q            (tk_all_want_q),
     .eg_tk_grant_sent         (eg_tk_grant_sent),
     .eg_tk_completion_sent    (eg_tk_completion_sent),
     .eg_tk_data_sent          (eg_tk_data_sent),
@@ -495,29 +514,32 @@ module mkc_home
     .SF_WAYS           (SF_WAYS),
     .NUM_SLICES        (NUM_SLICES)
   ) u_regs (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .slice_id      (slice_id),
-    .apb_psel      (apb_psel),
-    .apb_penable   (apb_penable),
-    .apb_pwrite    (apb_pwrite),
-    .apb_paddr     (apb_paddr),
-    .apb_pwdata    (apb_pwdata),
-    .apb_pstrb     (apb_pstrb),
-    .apb_pprot     (apb_pprot),
-    .apb_pready    (apb_pready),
-    .apb_prdata    (apb_prdata),
-    .apb_pslverr   (apb_pslverr),
-    .irq           (irq),
-    .irq_fatal     (irq_fatal),
-    .rg_tk_timeout (rg_tk_timeout),
-    .in_rg_err     (in_rg_err),
-    .pl_rg_err     (pl_rg_err),
-    .tk_rg_err     (tk_rg_err),
-    .sn_rg_err     (sn_rg_err),
-    .dt_rg_err     (dt_rg_err),
-    .mem_rg_err    (mem_rg_err),
-    .pl_all_line_q (pl_all_line_q)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .slice_id            (slice_id),
+    .apb_psel            (apb_psel),
+    .apb_penable         (apb_penable),
+    .apb_pwrite          (apb_pwrite),
+    .apb_paddr           (apb_paddr),
+    .apb_pwdata          (apb_pwdata),
+    .apb_pstrb           (apb_pstrb),
+    .apb_pprot           (apb_pprot),
+    .apb_pready          (apb_pready),
+    .apb_prdata          (apb_prdata),
+    .apb_pslverr         (apb_pslverr),
+    .irq                 (irq),
+    .irq_fatal           (irq_fatal),
+    .rg_tk_snoop_timeout (rg_tk_snoop_timeout),
+    .rg_tk_mem_timeout   (rg_tk_mem_timeout),
+    .rg_tk_req_timeout   (rg_tk_req_timeout),
+    .in_rg_err           (in_rg_err),
+    .pl_rg_err           (pl_rg_err),
+    .tk_rg_err           (tk_rg_err),
+    .sn_rg_err           (sn_rg_err),
+    .dt_rg_err           (dt_rg_err),
+    .mem_rg_err          (mem_rg_err),
+    .pl_all_line_q       (pl_all_line_q),
+    .tk_all_want_q       (tk_all_want_q)
   );
 
 endmodule

@@ -44,7 +44,7 @@ module mkc_hn_egress
   input  logic [NUM_CPU_PORTS-1:0] cpu_txdat_credit,
 
   // TRACKERS
-  input  mkc_hn_tx_want_t          tk_eg_want_q [NUM_TRACKERS],
+  input  mkc_hn_tx_want_t          tk_all_want_q [NUM_TRACKERS],
   output logic [NUM_TRACKERS-1:0]  eg_tk_grant_sent,
   output logic [NUM_TRACKERS-1:0]  eg_tk_completion_sent,
   output logic [NUM_TRACKERS-1:0]  eg_tk_data_sent,

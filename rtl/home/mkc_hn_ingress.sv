@@ -50,17 +50,22 @@ module mkc_hn_ingress
   output logic [NUM_CPU_PORTS-1:0] cpu_rxdat_credit,
 
   // PIPELINE
-  output mkc_hn_request_t          in_pl_request_q,   // held until taken
+  output mkc_hn_request_t          in_pl_request_q,        // held until taken
   input  logic                     pl_in_ready_q,
+  input  logic                     pl_in_init_done_q,      // snoop filter clear, credits may go out
 
   // TRACKERS
-  input  logic [NUM_TRACKERS-1:0]  tk_all_free,       // index back in its pool
+  input  logic [NUM_TRACKERS-1:0]  tk_all_free,            // index back in its pool
   output mkc_hn_ack_t              in_tk_ack,
-  output logic                     in_tk_link_abort,  // acknowledges applied, abort the bridge's work
-  input  logic                     tk_in_link_clean,  // no bridge transaction left
+  output logic                     in_tk_link_abort,       // acknowledges applied, abort the bridge's work
+  input  logic                     tk_in_link_clean,       // no bridge transaction left
+  input  logic [NUM_TRACKERS-1:0]  tk_in_answered_q,
+  input  logic [NUM_TRACKERS-1:0]  tk_in_data_expected_q,  // grant sent, line not yet in
+  input  logic [NUM_TRACKERS-1:0]  tk_in_ack_expected_q,
 
   // SNOOP UNIT
   output mkc_hn_snoop_response_t   in_sn_response [NUM_CPU_PORTS],
+  input  mkc_hn_snoop_expect_t     sn_in_expect_q [NUM_TRACKERS],
 
   // DATA BUFFER
   output mkc_hn_dbuf_write_t       in_dt_write,

@@ -16,20 +16,21 @@ module mkc_hn_pipeline
 
   // INGRESS
   input  mkc_hn_request_t         in_pl_request_q,
-  output logic                    pl_in_ready_q,  // low while a waiter or a stall takes the slot
+  output logic                    pl_in_ready_q,      // low while a waiter or a stall takes the slot
+  output logic                    pl_in_init_done_q,  // every way written invalid after reset
 
   // TRACKERS
-  output mkc_hn_alloc_t           pl_tk_alloc,    // hazard stage
-  output mkc_hn_load_t            pl_tk_load,     // decide stage
+  output mkc_hn_alloc_t           pl_tk_alloc,        // hazard stage
+  output mkc_hn_load_t            pl_tk_load,         // decide stage
   input  mkc_hn_sf_write_t        tk_pl_sf_write_q,
   output logic                    pl_tk_sf_write_ready_q,
-  input  logic [NUM_TRACKERS-1:0] tk_pl_end,      // transaction over, line goes to the next waiter
-  input  logic [NUM_TRACKERS-1:0] tk_all_free,    // CAM entry cleared
+  input  logic [NUM_TRACKERS-1:0] tk_pl_end,          // transaction over, line goes to the next waiter
+  input  logic [NUM_TRACKERS-1:0] tk_all_free,        // CAM entry cleared
   output mkc_line_addr_t          pl_all_line_q [NUM_TRACKERS],
 
   // SNOOP UNIT
-  output mkc_hn_snoop_request_t   pl_sn_snoop,    // decide stage, with the load
-  input  logic                    sn_pl_ready_q,  // room in every snoop queue
+  output mkc_hn_snoop_request_t   pl_sn_snoop,        // decide stage, with the load
+  input  logic                    sn_pl_ready_q,      // room in every snoop queue
 
   // ERRORS
   output mkc_hn_err_event_t       pl_rg_err [PL_ERR_PORTS]

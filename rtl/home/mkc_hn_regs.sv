@@ -35,7 +35,9 @@ module mkc_hn_regs
   output logic                  irq_fatal,
 
   // CONFIGURATION
-  output logic [TIMEOUT_W-1:0]  rg_tk_timeout,
+  output logic [TIMEOUT_W-1:0]  rg_tk_snoop_timeout,
+  output logic [TIMEOUT_W-1:0]  rg_tk_mem_timeout,
+  output logic [TIMEOUT_W-1:0]  rg_tk_req_timeout,
 
   // ERROR EVENTS
   input  mkc_hn_err_event_t     in_rg_err [IN_ERR_PORTS],
@@ -44,7 +46,8 @@ module mkc_hn_regs
   input  mkc_hn_err_event_t     sn_rg_err [SN_ERR_PORTS],
   input  mkc_hn_err_event_t     dt_rg_err [DT_ERR_PORTS],
   input  mkc_hn_err_event_t     mem_rg_err [MEM_ERR_PORTS],
-  input  mkc_line_addr_t        pl_all_line_q [NUM_TRACKERS]  // line of an event that names a tracker
+  input  mkc_line_addr_t        pl_all_line_q [NUM_TRACKERS],  // fills events that name only a tracker
+  input  mkc_hn_tx_want_t       tk_all_want_q [NUM_TRACKERS]
 );
 
 endmodule

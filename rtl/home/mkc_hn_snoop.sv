@@ -6,7 +6,8 @@ module mkc_hn_snoop
   parameter int unsigned NUM_CPU_PORTS     = 4,
   parameter int unsigned HOME_TRACKERS     = 64,
   parameter int unsigned IO_WRITE_TRACKERS = 64,
-  parameter int unsigned EVICT_TRACKERS    = 4
+  parameter int unsigned EVICT_TRACKERS    = 4,
+  localparam int unsigned NUM_TRACKERS     = HOME_TRACKERS + IO_WRITE_TRACKERS + EVICT_TRACKERS
 ) (
   input  logic                     clk,
   input  logic                     rst_n,
@@ -17,6 +18,7 @@ module mkc_hn_snoop
 
   // INGRESS
   input  mkc_hn_snoop_response_t   in_sn_response [NUM_CPU_PORTS],
+  output mkc_hn_snoop_expect_t     sn_in_expect_q [NUM_TRACKERS],
 
   // DATA BUFFER
   input  mkc_hn_dbuf_written_t     dt_all_written,

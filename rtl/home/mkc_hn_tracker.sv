@@ -26,6 +26,9 @@ module mkc_hn_tracker
   input  mkc_hn_ack_t             in_tk_ack,
   input  logic                    in_tk_link_abort,
   output logic                    tk_in_link_clean,
+  output logic [NUM_TRACKERS-1:0] tk_in_answered_q,
+  output logic [NUM_TRACKERS-1:0] tk_in_data_expected_q,
+  output logic [NUM_TRACKERS-1:0] tk_in_ack_expected_q,
 
   // SNOOP UNIT
   input  mkc_hn_snoop_done_t      sn_tk_done,
@@ -40,13 +43,15 @@ module mkc_hn_tracker
   input  mkc_hn_mem_done_t        mem_tk_write_done,
 
   // EGRESS
-  output mkc_hn_tx_want_t         tk_eg_want_q [NUM_TRACKERS],
+  output mkc_hn_tx_want_t         tk_all_want_q [NUM_TRACKERS],
   input  logic [NUM_TRACKERS-1:0] eg_tk_grant_sent,
   input  logic [NUM_TRACKERS-1:0] eg_tk_completion_sent,
   input  logic [NUM_TRACKERS-1:0] eg_tk_data_sent,   // one flit
 
   // REGISTERS
-  input  logic [TIMEOUT_W-1:0]    rg_tk_timeout,
+  input  logic [TIMEOUT_W-1:0]    rg_tk_snoop_timeout,
+  input  logic [TIMEOUT_W-1:0]    rg_tk_mem_timeout,
+  input  logic [TIMEOUT_W-1:0]    rg_tk_req_timeout,
   output mkc_hn_err_event_t       tk_rg_err [TK_ERR_PORTS]
 );
 

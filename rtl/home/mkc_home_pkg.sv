@@ -33,15 +33,18 @@ package mkc_home_pkg;
 
   // REGISTERS AND ERRORS
   localparam int unsigned APB_ADDR_W = 12;
-  localparam int unsigned TIMEOUT_W = 16;  // tracker timeout, in ticks
+  localparam int unsigned TIMEOUT_W = 16;  // phase timeout, in ticks
   localparam int unsigned TICK_SHIFT = 8;  // one timeout tick is 256 cycles
   localparam int unsigned COUNTER_W = 32;
   localparam int unsigned LOG_DEPTH = 16;
 
   // PORT NUMBERS
-  // Port 0 is the I/O port and port p + 1 is CPU port p, whose presence bit is p.
+  // CPU port p is port p and owns presence bit p. Per-port arrays hold the I/O port last, at
+  // index NUM_CPU_PORTS.
   typedef logic [PORT_W-1:0] mkc_hn_port_t;
-  localparam mkc_hn_port_t IO_PORT = '0;
+  localparam mkc_hn_port_t IO_PORT = 4'd8;
+  localparam mkc_hn_port_t MEMORY_PORT = 4'd9;  // error records only
+  localparam mkc_hn_port_t NO_PORT = 4'd15;  // eviction trackers
 
   typedef logic [MAX_CPU_PORTS-1:0] mkc_hn_presence_t;
 
@@ -141,8 +144,15 @@ package mkc_home_pkg;
     mkc_chi_rxreq_e   kind;      // SnpShared, SnpUnique or SnpOnce
     mkc_hn_tracker_t  id;        // requester, or the eviction tracker of a victim
     mkc_hn_presence_t targets;
+    logic             exclusive;  // the one target is the unique owner and may return data
     mkc_line_addr_t   line_addr;
   } mkc_hn_snoop_request_t;
+
+  // snoop unit to ingress, per tracker: the agent whose snoop data may arrive now
+  typedef struct packed {
+    logic         valid;
+    mkc_hn_port_t port;
+  } mkc_hn_snoop_expect_t;
 
   // snoop unit to egress, one per CPU port
   typedef struct packed {
@@ -345,33 +355,53 @@ package mkc_home_pkg;
 
   // ERROR EVENTS
   typedef enum logic [3:0] {
-    ERR_MEM_READ      = 4'd0,
-    ERR_MEM_WRITE     = 4'd1,
-    ERR_DBUF_DED      = 4'd2,
-    ERR_SF_DED        = 4'd3,
-    ERR_SNOOP_TIMEOUT = 4'd4,
-    ERR_MEM_TIMEOUT   = 4'd5,
-    ERR_PROTOCOL      = 4'd6,
-    EVT_DBUF_SEC      = 4'd7,
-    EVT_SF_SEC        = 4'd8,
-    EVT_POISON        = 4'd9
+    ERR_MEM_READ    = 4'd0,
+    ERR_MEM_WRITE   = 4'd1,
+    ERR_DBUF_DED    = 4'd2,
+    ERR_REQ_TIMEOUT = 4'd3,
+    ERR_PROTOCOL    = 4'd4,
+    ERR_MEM_TIMEOUT = 4'd5,
+    ERR_SNP_TIMEOUT = 4'd6,
+    ERR_SF_DED      = 4'd7,
+    EVT_SF_SEC      = 4'd8,
+    EVT_DBUF_SEC    = 4'd9,
+    EVT_MEM_POISON  = 4'd10,
+    EVT_DATA_POISON = 4'd11
   } mkc_hn_err_type_e;
 
-  localparam int unsigned NUM_ERR_TYPES = 10;
-  localparam logic [15:0] FATAL_ERR_TYPES = 16'h0038;  // snoop filter double-bit error, timeouts
+  localparam int unsigned NUM_ERR_TYPES = 12;
   localparam int unsigned INT_OVERFLOW_BIT = 15;
+  localparam logic [15:0] IRQ_BITS = 16'h8F1F;
+  localparam logic [15:0] IRQ_FATAL_BITS = 16'h00E0;
 
-  localparam int unsigned IN_ERR_PORTS = 2;  // unexpected message, poison on port data
+  localparam int unsigned IN_ERR_PORTS = 2;  // unexpected message, poisoned line received
   localparam int unsigned PL_ERR_PORTS = 2;  // corrected and uncorrectable entry
-  localparam int unsigned TK_ERR_PORTS = 2;  // memory error, timeout
-  localparam int unsigned SN_ERR_PORTS = 1;  // unexpected snoop response
-  localparam int unsigned DT_ERR_PORTS = 2;  // corrected and uncorrectable chunk
-  localparam int unsigned MEM_ERR_PORTS = 1;  // poison on RUSER
+  localparam int unsigned TK_ERR_PORTS = 4;  // failing R, failing B, poisoned R, timeout
+  localparam int unsigned SN_ERR_PORTS = 1;  // unexpected snoop response or data
+  localparam int unsigned DT_ERR_PORTS = 2;  // corrected and uncorrectable row
+  localparam int unsigned MEM_ERR_PORTS = 1;  // R or B with no burst outstanding
 
-  // The line of an event that names only a tracker is filled in from the hazard CAM when
-  // it is logged. An uncorrectable snoop filter entry logs its set and way in the line.
+  // An event with from_tracker set takes its port, tag and line from the tracker named by
+  // id when it is logged, because the data buffer knows only the tracker.
   typedef struct packed {
     logic             valid;
+    mkc_hn_err_type_e kind;
+    logic             from_tracker;
+    mkc_hn_port_t     port;
+    logic             tag_valid;
+    mkc_tag_t         tag;
+    logic             id_valid;
+    mkc_hn_tracker_t  id;
+    logic             line_valid;
+    mkc_line_addr_t   line_addr;
+    logic             set_valid;
+    mkc_hn_set_t      set;
+    mkc_hn_way_t      way;
+    mkc_hn_presence_t agents;    // snoop timeout: agents whose response is missing
+    logic             answered;  // timeout after the requester had its answer
+  } mkc_hn_err_event_t;
+
+  typedef struct packed {
     mkc_hn_err_type_e kind;
     mkc_hn_port_t     port;
     logic             tag_valid;
@@ -380,34 +410,38 @@ package mkc_home_pkg;
     mkc_hn_tracker_t  id;
     logic             line_valid;
     mkc_line_addr_t   line_addr;
-  } mkc_hn_err_event_t;
-
-  typedef struct packed {
-    mkc_hn_err_type_e kind;
-    mkc_hn_port_t     port;
-    logic             tag_valid;
-    mkc_tag_t         tag;
-    mkc_line_addr_t   line_addr;
+    logic             set_valid;
+    mkc_hn_set_t      set;
+    mkc_hn_way_t      way;
+    mkc_hn_presence_t agents;
+    logic             answered;
   } mkc_hn_err_record_t;
 
   // REGISTERS
   localparam logic [31:0] HOME_ID_VALUE = 32'h4D4B_4801;
 
   localparam logic [APB_ADDR_W-1:0] REG_ID = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] REG_PARAM0 = 12'h004;  // tracker counts and CPU ports
-  localparam logic [APB_ADDR_W-1:0] REG_PARAM1 = 12'h008;  // snoop filter, data width, slices
+  localparam logic [APB_ADDR_W-1:0] REG_PARAM0 = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_PARAM1 = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_PARAM2 = 12'h00C;
   localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS = 12'h010;
   localparam logic [APB_ADDR_W-1:0] REG_INT_MASK = 12'h014;
   localparam logic [APB_ADDR_W-1:0] REG_INT_CLEAR = 12'h018;
-  localparam logic [APB_ADDR_W-1:0] REG_TIMEOUT = 12'h01C;
   localparam logic [APB_ADDR_W-1:0] REG_LOG_STATUS = 12'h020;
   localparam logic [APB_ADDR_W-1:0] REG_LOG_HEAD0 = 12'h024;
   localparam logic [APB_ADDR_W-1:0] REG_LOG_HEAD1 = 12'h028;
-  localparam logic [APB_ADDR_W-1:0] REG_LOG_POP = 12'h030;
-  localparam logic [APB_ADDR_W-1:0] REG_LOG_OVERFLOW = 12'h034;
-  localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE = 12'h040;  // one word per error type
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_HEAD2 = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_HEAD3 = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_POP = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] REG_LOG_OVERFLOW = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE = 12'h040;  // one word per event type
+  localparam logic [APB_ADDR_W-1:0] REG_SNOOP_TIMEOUT = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_MEM_TIMEOUT = 12'h084;
+  localparam logic [APB_ADDR_W-1:0] REG_REQ_TIMEOUT = 12'h088;
 
-  localparam logic [15:0] INT_MASK_RESET = 16'h0380;  // corrected errors and poison
-  localparam logic [TIMEOUT_W-1:0] TIMEOUT_RESET = 16'd64;
+  localparam logic [15:0] INT_MASK_RESET = 16'h0F00;  // counted events
+  localparam logic [TIMEOUT_W-1:0] SNOOP_TIMEOUT_RESET = 16'h0040;
+  localparam logic [TIMEOUT_W-1:0] MEM_TIMEOUT_RESET = 16'h0040;
+  localparam logic [TIMEOUT_W-1:0] REQ_TIMEOUT_RESET = 16'h0100;
 
 endpackage
