@@ -160,7 +160,6 @@ module mkc_home
 
   // TRACKER SIGNALS
   mkc_hn_sf_write_t         tk_pl_sf_write_q;
-  logic [NUM_TRACKERS-1:0]  tk_pl_end;
   logic [NUM_TRACKERS-1:0]  tk_all_free;
   logic                     tk_in_link_clean;
   logic [NUM_TRACKERS-1:0]  tk_in_answered_q;
@@ -296,7 +295,6 @@ module mkc_home
     .pl_tk_load             (pl_tk_load),
     .tk_pl_sf_write_q       (tk_pl_sf_write_q),
     .pl_tk_sf_write_ready_q (pl_tk_sf_write_ready_q),
-    .tk_pl_end              (tk_pl_end),
     .tk_all_free            (tk_all_free),
     .pl_all_line_q          (pl_all_line_q),
     .pl_sn_snoop            (pl_sn_snoop),
@@ -318,7 +316,6 @@ module mkc_home
     .pl_tk_load             (pl_tk_load),
     .tk_pl_sf_write_q       (tk_pl_sf_write_q),
     .pl_tk_sf_write_ready_q (pl_tk_sf_write_ready_q),
-    .tk_pl_end              (tk_pl_end),
     .tk_all_free            (tk_all_free),
     .pl_all_line_q          (pl_all_line_q),
     .in_tk_ack              (in_tk_ack),

@@ -24,8 +24,7 @@ module mkc_hn_pipeline
   output mkc_hn_load_t            pl_tk_load,         // decide stage
   input  mkc_hn_sf_write_t        tk_pl_sf_write_q,
   output logic                    pl_tk_sf_write_ready_q,
-  input  logic [NUM_TRACKERS-1:0] tk_pl_end,          // transaction over, line goes to the next waiter
-  input  logic [NUM_TRACKERS-1:0] tk_all_free,        // CAM entry cleared
+  input  logic [NUM_TRACKERS-1:0] tk_all_free,        // transaction ended, next waiter goes
   output mkc_line_addr_t          pl_all_line_q [NUM_TRACKERS],
 
   // SNOOP UNIT

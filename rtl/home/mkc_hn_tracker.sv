@@ -18,7 +18,6 @@ module mkc_hn_tracker
   input  mkc_hn_load_t            pl_tk_load,
   output mkc_hn_sf_write_t        tk_pl_sf_write_q,
   input  logic                    pl_tk_sf_write_ready_q,
-  output logic [NUM_TRACKERS-1:0] tk_pl_end,
   output logic [NUM_TRACKERS-1:0] tk_all_free,
   input  mkc_line_addr_t          pl_all_line_q [NUM_TRACKERS],
 
