@@ -57,7 +57,7 @@ module mkc_hn_ingress
   // TRACKERS
   input  logic [NUM_TRACKERS-1:0]  tk_all_free,            // index back in its pool
   output mkc_hn_ack_t              in_tk_ack,
-  output logic                     in_tk_link_abort,       // acknowledges applied, abort the bridge's work
+  output logic                     in_tk_link_abort,       // acknowledges applied, abandon the rest
   input  logic                     tk_in_link_clean,       // no bridge transaction left
   input  logic [NUM_TRACKERS-1:0]  tk_in_answered_q,
   input  logic [NUM_TRACKERS-1:0]  tk_in_data_expected_q,  // grant sent, line not yet in

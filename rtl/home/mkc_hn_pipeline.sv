@@ -16,7 +16,7 @@ module mkc_hn_pipeline
 
   // INGRESS
   input  mkc_hn_request_t         in_pl_request_q,
-  output logic                    pl_in_ready_q,      // low while a waiter or a stall takes the slot
+  output logic                    pl_in_ready_q,      // low when a waiter takes the slot
   output logic                    pl_in_init_done_q,  // every way written invalid after reset
 
   // TRACKERS

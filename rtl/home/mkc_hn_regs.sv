@@ -46,7 +46,7 @@ module mkc_hn_regs
   input  mkc_hn_err_event_t     sn_rg_err [SN_ERR_PORTS],
   input  mkc_hn_err_event_t     dt_rg_err [DT_ERR_PORTS],
   input  mkc_hn_err_event_t     mem_rg_err [MEM_ERR_PORTS],
-  input  mkc_line_addr_t        pl_all_line_q [NUM_TRACKERS],  // fills events that name only a tracker
+  input  mkc_line_addr_t        pl_all_line_q [NUM_TRACKERS],  // for events naming a tracker
   input  mkc_hn_tx_want_t       tk_all_want_q [NUM_TRACKERS]
 );
 
