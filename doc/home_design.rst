@@ -1,0 +1,726 @@
+=====================
+Mackerel home design
+=====================
+
+The home is eight units around two RAMs, the snoop filter and the data buffer.
+The ingress takes every message the ports deliver, owns the tracker pools and
+feeds the request pipeline one request per cycle. The pipeline serializes each
+line through its hazard CAM, looks the line up in the snoop filter and loads
+the tracker with the result. The trackers run one state machine per
+transaction. The snoop unit sends the snoops and collects their responses,
+the memory port runs AXI, the data buffer holds every line in flight, and the
+egress formats what goes out. The registers unit gives software its view and
+raises the interrupts. What is seen at the ports is specified in *Mackerel
+home interface*, and this document covers how the design meets it.
+
+::
+
+      rx                                                                  tx
+   ports --> mkc_hn_ingress --> mkc_hn_pipeline --> mkc_hn_tracker --> mkc_hn_egress --> ports
+               |      ^            |     |            ^   |   ^          ^   ^
+               |      +-- free ----+-----|------------+   |   |          |   |
+               |                         +--> mkc_hn_snoop -------------+   |
+               v                                          v   |              |
+           mkc_hn_data <------------------------ mkc_hn_memory <--> AXI      |
+               +-------------------------- reads ----------------------------+
+
+   APB <--> mkc_hn_regs <-- error events of every unit
+
+Units
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Unit
+     - Module
+     - Holds
+   * - Ingress
+     - ``mkc_hn_ingress``
+     - RX registers and queues, credit return, the tag tables, the home and
+       bridge write pools with the refusal lists and reserves, the request
+       pick, the link reset sequence
+   * - Request pipeline
+     - ``mkc_hn_pipeline``
+     - The hazard CAM with its wait chains and way records, the four snoop
+       filter banks with their write queues, the victim pointers, the
+       eviction pool, the filter clear after reset
+   * - Trackers
+     - ``mkc_hn_tracker``
+     - One state machine per home, bridge write and eviction tracker, the
+       memory command pick, the filter update pick, the timeout deadlines
+   * - Snoop unit
+     - ``mkc_hn_snoop``
+     - A snoop queue per CPU port, pending response bits per tracker and
+       agent, snoop data expectations
+   * - Data buffer
+     - ``mkc_hn_data``
+     - The line RAM with SECDED, masks and poison, the write and read ports,
+       the partial merge
+   * - Memory port
+     - ``mkc_hn_memory``
+     - The AXI4 master, the command queue, W data reads, R and B mapping
+   * - Egress
+     - ``mkc_hn_egress``
+     - TX credit counters, a pick per port and channel, message formatting,
+       the R bypass
+   * - Registers
+     - ``mkc_hn_regs``
+     - The APB4 slave, timeouts, holding registers, the error log, counters,
+       interrupt status and mask
+
+The units are split further into the sub-units below, each one module in
+``rtl/home/`` (the RAM wrapper in ``rtl/common/``) with ports private to its
+parent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 18 56
+
+   * - Module
+     - Parent
+     - Contents
+   * - ``mkc_hn_tag_table``
+     - Ingress
+     - One per port, tag to tracker index
+   * - ``mkc_hn_refusal_list``
+     - Ingress
+     - Free vectors, refusal order, reserves and grant order of one pool
+   * - ``mkc_hn_hazard_cam``
+     - Pipeline
+     - Line, chain and way record of every tracker, the release pick
+   * - ``mkc_hn_sf_bank``
+     - Pipeline
+     - One bank, its way columns and its write queue
+   * - ``mkc_hn_sf_queue``
+     - Pipeline
+     - A bank's update writes and their forwarding into lookups
+   * - ``mkc_hn_home_tracker``, ``mkc_hn_write_tracker``, ``mkc_hn_evict_tracker``
+     - Trackers
+     - One state machine, generated per index
+   * - ``mkc_hn_deadlines``
+     - Trackers
+     - The timeout wheel over every tracker and phase
+   * - ``mkc_ram_1rw``
+     - ``rtl/common``
+     - One-port RAM wrapper over the ASAP7 fakeram macros, for the filter
+       banks
+
+Conventions
+===========
+
+A tracker is named by its identity (``mkc_hn_tracker_t``), kind in bits [8:7]
+and index in bits [6:0]. It is the ID of its memory bursts and the tracker
+field of its snoops, so every response indexes its tracker and nothing
+searches. Per-tracker vectors and arrays between units run over every tracker
+in one flat order: home trackers first, then bridge write trackers, then
+eviction trackers (``mkc_hn_flat`` in the package). The default is 132
+trackers.
+
+Ports are numbered as in the error log. CPU port p is port p and owns presence
+bit p, the I/O port is 8, the memory port is 9 and 15 means none. Per-port
+arrays inside the home hold the CPU ports first and the I/O port last, at
+index ``NUM_CPU_PORTS``.
+
+Every inter-unit event is a one-cycle pulse whose record carries its own valid
+bit. A port named ``_q`` is driven straight from a flop, and a port without the
+suffix is combinational from flops of the sending unit. Every unit has its
+error events as an array of ``mkc_hn_err_event_t`` into the registers unit, one
+element per source that can fire in the same cycle.
+
+Request pipeline
+================
+
+Stages
+------
+
+One request enters per cycle. The ingress presents its pick in
+``in_pl_request_q`` with the tracker already taken, and the pipeline takes it
+when ``pl_in_ready_q`` is high. A released waiter has priority, so the pipeline
+lowers ``pl_in_ready_q`` one cycle ahead of the slot it gives the waiter.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Work, ending in a register
+   * - Hazard
+     - The line is compared with every valid CAM entry. The request's own
+       entry is written at the end of the cycle, so a request on the same
+       line one cycle later sees it. On a match the request becomes the tail
+       of the line's chain and waits. Otherwise it holds the line and issues
+       the read of its set to its bank. ``pl_tk_alloc`` goes to the trackers
+       for every new request, with ``waiting`` set on a match.
+   * - Read
+     - The bank's way columns are read. The macro output is registered before
+       anything looks at it.
+   * - Correct
+     - Each way's entry is decoded (SECDED over the stored bits). Queued writes
+       to the same set are merged over the corrected ways.
+   * - Compare
+     - The tags of the valid ways are compared with the line. In parallel the
+       lowest invalid way with no hold and the victim candidate are found.
+   * - Decide
+     - The way is chosen, the hold is set, an eviction tracker is taken for a
+       victim, and ``pl_tk_load`` and ``pl_sn_snoop`` go out in the same cycle.
+       Corrected ways are queued for write back.
+
+Read-no-snoop and write-no-snoop go through every stage. They record the hit
+way in their CAM entry and use nothing else from the lookup. A request whose
+load cannot go out because a snoop queue is short of room (``sn_pl_ready_q``
+low) holds the decide stage, and the stages behind it hold with it.
+
+Hazard CAM and wait chains
+--------------------------
+
+The CAM has one entry per tracker of every kind (132 entries of 42 line bits
+at the default sizes). Each entry holds the line, whether it holds the line or
+waits, whether it is the tail, the flat index of its successor, the way record
+(valid and way) and the opcode and port that the decide stage needs when the
+entry re-enters. ``pl_all_line_q`` exports the line of every entry, so other
+units take a tracker's line from it instead of keeping their own copy.
+
+When a tracker frees (``tk_all_free``) its entry is cleared and its successor,
+if any, is marked released. A release pick (lowest index first) sends one
+released waiter per cycle back into the hazard stage, where it finds no other
+holder and goes on to the lookup. A waiter that the trackers free before it
+leads its chain (the link reset abandons waiting bridge transactions) is
+unlinked, with its predecessor taking its successor. The trackers free at most
+one waiting entry per cycle to keep the unlink to one CAM search on the
+successor field.
+
+A request that finds no way and no victim, or a victim but no free eviction
+tracker, gives the line to its successor and goes to the tail of the chain.
+With no successor it re-enters when any tracker frees or any filter write is
+taken, because only those events can make a way qualify.
+
+Ways, holds and victims
+-----------------------
+
+A hold is set on a way at decide and cleared by the holder's own filter write
+(``tk_pl_sf_write_q``). Holds are kept per set in the bank queue's forwarding
+logic and per tracker in the CAM way record, so the compare stage sees every
+hold on its set.
+
+The way record differs from the hold. It is set at decide for the way the
+line occupies (a hit, or the new entry) and kept until the entry's tracker
+frees. It moves to the successor when the line is handed on. A freeing write
+(the last holder removed, or a bridge write's invalidation) clears it. The
+victim candidate of a set is a valid way that:
+
+* has no hold,
+* has no CAM entry whose way record names it (an entry of the same set is
+  found by comparing set bits, 132 compares of at most 11 bits), and
+* is not the line of a request in the hazard, read or correct stage (four
+  full line compares per way).
+
+Together the three tests find exactly the ways whose line has no transaction,
+entries written in the same cycle counted, without comparing every way's line
+against the whole CAM. Among the candidates the pick starts at
+the set's victim pointer, which advances past each victim. The pointer is an
+approximation of least recently allocated, which *Mackerel home interface*,
+section "Ways and victims", allows. The pointers are held in flops
+(``SF_SETS`` x ``SF_WAY_W`` bits).
+
+The eviction tracker's CAM entry is written with the victim line in the decide
+cycle, so a later request for the victim waits on it. The requester's load
+names the eviction tracker, and the requester sends nothing for its own
+transaction until that tracker has written the victim way invalid.
+
+Snoop filter banks
+------------------
+
+The filter is four banks by the two low set bits. Each bank has one one-port
+RAM column per way, ``SF_SETS``/4 deep and 50 bits wide at the default (the
+stored tag, eight presence bits, the unique and valid bits, and eight check
+bits from the shared SECDED code over the entry padded to 64 bits). A lookup
+reads every column of its bank, and a write touches the one column of its way.
+The ASAP7 fakeram has no write mask, so a column per way is what lets a write
+change one way without reading the set first.
+
+In a cycle each bank does one read or one write. The lookup in the hazard
+stage has the bank unless the bank's queue is full. Update writes wait in the
+bank's queue (``SF_QUEUE_DEPTH``, 4 entries) and the head is written in every
+cycle in which the bank has no lookup. A full queue takes the bank from the
+lookup, which then holds in the hazard stage and lowers ``pl_in_ready_q``,
+until the head is written. A lookup merges every queued write to its set over
+its corrected ways, so a way that was just allocated is never seen as invalid
+and free. Writes to one way of one set are kept in order in the queue and the
+younger one wins the merge.
+
+With random sets, a request per cycle reads one bank and queues at most one
+write, so each bank sees half an access per cycle on average and its queue
+drains in the cycles it has no lookup.
+
+After reset the pipeline writes every way invalid, one set per bank per cycle,
+and raises ``pl_in_init_done_q`` when it is done. The ingress hands out no
+credit before that, so the first credit comes about ``SF_SETS``/4 cycles after
+reset (256 at the default), inside the bound in *Mackerel home interface*,
+section "Main reset".
+
+Corrections
+-----------
+
+A single-bit error in a way that no queued write covers is corrected in the
+correct stage, and the corrected entry is queued for write back. A double-bit
+error makes the way read as invalid and is logged as ``ERR_SF_DED`` with its
+set and way. The bad way is not written back, because its line may belong to a
+transaction. It is overwritten when a request allocates it. Both are reported
+once per lookup that reads the bad way.
+
+Trackers
+========
+
+The tracker unit holds every state machine, generated per index, with its
+small record: opcode, requester port and tag, the loaded way and entry, the
+eviction tracker it waits on, beats sent and flags for data in, dirty old line
+and acknowledge received. Events reach a tracker as records that name it, at
+most one of each kind per cycle (``pl_tk_alloc``, ``pl_tk_load``,
+``in_tk_ack``, ``sn_tk_done``, ``dt_all_written``, ``mem_tk_read_done``,
+``mem_tk_write_done``), and the egress's sent pulses are vectors. Three picks
+run over the trackers and end in registers: a memory command per cycle into
+``tk_mem_command_q``, a filter update per cycle into ``tk_pl_sf_write_q``, and
+one error event per source.
+
+The new presence of a filter update is worked out by the tracker from the
+loaded entry, the requester and the snoop result (``kept`` holds the agents
+that answered S). The update is made at the point where the flow of
+*Mackerel home interface*, section "Flows", fixes the new presence.
+
+Home tracker
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - Leaves when
+   * - ``HOME_WAIT_LINE``
+     - The line is released to it. It goes to ``HOME_LOOKUP``.
+   * - ``HOME_LOOKUP``
+     - The load arrives. A victim sends it to ``HOME_WAIT_EVICT``. A
+       WriteBack from a holder asks for the grant and goes to
+       ``HOME_WAIT_DATA``. A request with snoops goes to ``HOME_SNOOP``, one
+       that reads memory to ``HOME_READ``, and the rest to ``HOME_SEND``.
+   * - ``HOME_WAIT_EVICT``
+     - Its eviction tracker has written the victim way invalid. It goes on as
+       from ``HOME_LOOKUP`` with a miss.
+   * - ``HOME_SNOOP``
+     - ``sn_tk_done`` arrives. ReadShared from a unique owner with dirty data
+       sends the data and writes it to memory. Without data it reads memory.
+       A ReadUnique whose other holders are all in S issued its read when it
+       entered this state.
+   * - ``HOME_READ``
+     - The R burst is done. Flits may already have gone out from the bypass.
+   * - ``HOME_SEND``
+     - The last flit or the completion has gone out.
+   * - ``HOME_WAIT_DATA``
+     - The last WriteBack data flit is in. It goes to ``HOME_WRITE``.
+   * - ``HOME_WRITE``
+     - B arrives. A WriteBack then sends its completion.
+   * - ``HOME_WAIT_ACK``
+     - The acknowledge arrives, and the memory write of a ReadShared from an
+       owner is done. The tracker frees.
+   * - ``HOME_UPDATE``
+     - The filter write is taken. The state is entered only while the pick
+       has not yet taken the write, so most flows pass through it in a cycle.
+   * - ``HOME_DRAIN``
+     - Every missing response after a timeout has arrived. The tracker frees.
+
+Bridge reads use the same machine. A read-snapshot with a unique owner sends
+SnpOnce and forwards dirty snoop data to the bridge without a memory write.
+
+Bridge write tracker
+--------------------
+
+The grant is asked for in the cycle of ``pl_tk_alloc``, whether the line is
+free or not. Data flits may arrive in any later state before the completion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - State
+     - Leaves when
+   * - ``IOW_WAIT_LINE``
+     - The line is released to it.
+   * - ``IOW_LOOKUP``
+     - The load arrives. Write-full and write-partial with holders go to
+       ``IOW_SNOOP``, the rest to ``IOW_WAIT_DATA``.
+   * - ``IOW_SNOOP``
+     - ``sn_tk_done`` arrives, with the owner's dirty data in the old line.
+       The entry is written invalid.
+   * - ``IOW_WAIT_DATA``
+     - Every data flit is in. The completion is asked for.
+   * - ``IOW_WAIT_ACK``
+     - The acknowledge arrives. It starts the memory write of
+       *Mackerel home interface*, section "Bridge writes", or frees the
+       tracker when nothing is written.
+   * - ``IOW_WRITE``
+     - B arrives. The tracker frees and the line goes to the next waiter.
+   * - ``IOW_DRAIN``
+     - As for the home tracker.
+
+Eviction tracker
+----------------
+
+An eviction tracker starts in ``EVICT_SNOOP`` from the load record that names
+it, with its snoops already queued. After ``sn_tk_done`` it writes dirty
+snoop data to memory (``EVICT_WRITE``) and writes the victim way invalid
+(``EVICT_UPDATE``), in either order. The requester is released by the
+invalidation, and the tracker frees at B or, with nothing to write, at the
+invalidation.
+
+Timeouts and link reset
+-----------------------
+
+The deadlines sub-unit visits one tracker per cycle, so a tracker is looked at
+every 132 cycles at the default. When a phase opens, the tracker stores its
+deadline tick, taken from the phase register in that cycle. The phase times
+out when a visit finds it open past its deadline, which meets the window in
+*Mackerel home interface*, section "Timeouts". A timeout sends the
+requester's non-data error where the flow still owes an answer, reports the
+event and moves the tracker to its drain state.
+
+``in_tk_link_abort`` rises once the ingress has applied every acknowledge that
+arrived before the link reset. Every bridge tracker then follows the link
+reset table of *Mackerel home interface*, section "Link reset of the I/O
+port". ``tk_in_link_clean`` is high while no bridge tracker is busy.
+
+Snoop unit
+==========
+
+``pl_sn_snoop`` arrives with the load. The unit pushes one entry (kind,
+tracker and line) into the queue of every target port and sets the pending
+bit of the tracker for each target. The queue heads go to the egress as
+``sn_eg_snoop_q``, so a snoop is at the port three cycles after decide.
+``sn_pl_ready_q`` is high while every queue has room for a snoop besides any
+already on its way, which holds the decide stage only when an agent returns
+credits slowly.
+
+A snoop response clears its pending bit. A response with data from the owner
+of an exclusive snoop sets the tracker's expectation (``sn_in_expect_q``),
+which tells the ingress that snoop data from that port is now wanted. Other
+snoop data is dropped in the ingress and logged. When every pending bit of a
+tracker is clear and any expected data is in (``dt_all_written``), the unit
+sends ``sn_tk_done`` with the dirty flag and the agents that kept S, one
+tracker per cycle.
+
+Data buffer
+===========
+
+Layout
+------
+
+Every tracker owns fixed rows. A bridge write tracker has two lines, new and
+old, and every home and eviction tracker one line. A line is one row at 512
+bits and two rows at 256 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Lines
+     - Count at default
+     - Used for
+   * - Bridge write new lines
+     - 64
+     - Flit data, mask and poison
+   * - Bridge write old lines
+     - 64
+     - Dirty data from a snoop
+   * - Home tracker lines
+     - 64
+     - Memory read data, snoop data, WriteBack data
+   * - Eviction tracker lines
+     - 4
+     - Dirty data of a victim
+
+A row holds the data in 64-bit chunks, each with eight SECDED check bits, the
+byte mask under a code word of its own, and the poison bits stored twice. A
+flipped poison copy can only add poison, never remove it, because the two
+copies are ORed on read. At 512 bits a row is 664 bits (512 data, 64 check,
+64 mask, 8 mask check and 16 poison), so the 196 rows at the default take 22
+``fakeregfile_128x64`` macros through ``mkc_ram_1r1w``.
+
+Ports
+-----
+
+The RAM is 1R1W, so the unit takes one row write and one row read per cycle.
+A memory R beat (``mem_all_r_q``) always has the write port, because the
+memory port holds ``mem_rready`` high and has nowhere to keep a beat. The
+ingress's write waits (``dt_in_write_ready`` low) in that cycle, and its data
+stays in the RX queue that its credits bound. ``dt_all_written`` goes out in
+the cycle of every port data write, so the trackers and the snoop unit learn
+of the data in the cycle it is written.
+
+The read port is shared by the egress and the memory port, round robin, with
+a ready to each. A read takes the RAM cycle and a decode cycle and returns
+``dt_*_response_q`` two cycles after it is accepted, in request order per
+requester. A double-bit error sets the chunk's poison on the way out and a
+single-bit error is corrected. Both are reported once per row read, and chunks
+with no masked byte of a partial write are not checked.
+
+A merge read takes two read slots, the old row and then the new row, and
+returns new bytes over old with a full mask. A chunk is poisoned when it takes
+a byte from a poisoned chunk of either line.
+
+R bypass
+--------
+
+A memory R beat for a tracker that is sending read data can go straight to the
+egress in the cycle it is written into the buffer. The tracker marks this
+with ``data_bypass`` in its want record, and the egress takes the beat if the
+port's data channel has a credit and no other flit. A beat not taken then is
+sent from the buffer later. SECDED encoding of the beat is off this path.
+
+Memory port
+===========
+
+Commands from ``tk_mem_command_q`` enter a queue of eight. A read goes to AR
+in the next cycle. A write goes to AW and asks the data buffer for its rows,
+and W follows from the read responses, with WSTRB from the mask for a partial
+write and all ones otherwise, and WUSER from the poison. The address is the
+line address shifted left by 6, the length 0 at 512 bits and 1 at 256 bits,
+INCR. R beats are registered into ``mem_all_r_q`` with their ID, beat and
+status, and the last beat gives ``mem_tk_read_done`` with the worst status of
+the burst. B gives ``mem_tk_write_done``. A response whose ID has no burst
+outstanding is logged as ``ERR_PROTOCOL`` with port 9 and dropped. The port
+keeps a busy bit per tracker to find these.
+
+Ingress
+=======
+
+Each port has an RX register per channel and a queue behind it as deep as the
+credits it hands out (8), which is bypassed when empty. Credits go out only
+after ``pl_in_init_done_q``, and for the I/O port also only while
+``io_link_rst_n`` is high and the port is clean.
+
+Tag tables are indexed by tag and hold a tracker index. An entry is live when
+that tracker is busy and its own record of port and tag names the entry, so a
+tracker that frees needs no table write. A request's tag is checked against
+its port's table and the trackers' status vectors
+(``tk_in_answered_q``, ``tk_in_ack_expected_q``). A live, unanswered tag is a
+protocol error, and a live, answered tag with an acknowledge outstanding makes
+the request wait at the head of its lane. Data flits are checked against
+``tk_in_data_expected_q`` and ``sn_in_expect_q`` before they are written.
+
+The refusal list of each pool keeps the refused requests in refusal order,
+the free trackers and, for the home pool, one reserve per port. It follows
+*Mackerel home interface*, section "Retry and credit grant", and passes
+retries and credit grants to the egress as ``in_eg_retry_q`` and
+``in_eg_credit_grant_q``. The request pick takes one head per cycle among the
+ports, round robin, and takes its tracker in the same cycle.
+
+On a link reset the ingress applies the acknowledges already in its queue,
+drops the port's refusals, reserves and waiting requests, raises
+``in_tk_link_abort`` and holds the port's credits until ``tk_in_link_clean``
+and ``io_link_rst_n`` are both high.
+
+Egress
+======
+
+For each port and channel the egress picks among what may go out and
+registers the pick, and the TX register drives the port a cycle later. The
+sources are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Channel
+     - Sources
+   * - Request
+     - Snoop queue head (CPU ports), data-buffer grants from the want records,
+       credit grants from the ingress
+   * - Response
+     - Completions from the want records, retries from the ingress
+   * - Data
+     - R bypass, then want records through one data buffer read per cycle
+
+A pick over the want records is a round-robin pick over up to 132 bits per
+port, which is the reason it is registered. Every pick needs a credit of its
+port and channel. The credit counters of the I/O port are cleared while
+``io_link_rst_n`` is low. The sent pulses (``eg_tk_grant_sent``,
+``eg_tk_completion_sent``, ``eg_tk_data_sent``) are asserted in the pick
+cycle.
+
+Registers and errors
+====================
+
+The registers unit follows the map of *Mackerel home interface*, section
+"Registers", with offsets in the package. Each error source has one holding
+register and the log takes one record per cycle from the sources in turn. An
+event with ``from_tracker`` set is completed from ``pl_all_line_q`` and
+``tk_all_want_q`` of the tracker it names when it enters its holding register.
+The timeouts go to the trackers as ``rg_tk_snoop_timeout``,
+``rg_tk_mem_timeout`` and ``rg_tk_req_timeout``.
+
+RAMs and state
+==============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 20 22 34
+
+   * - State
+     - Size at default
+     - Storage
+     - Note
+   * - Snoop filter
+     - 1024 x 8 x 50 bits
+     - 32 ``fakeram7_256x64``
+     - Four banks of eight way columns, one-port
+   * - Data buffer
+     - 196 x 664 bits
+     - 22 ``fakeregfile_128x64``
+     - 1R1W
+   * - Victim pointers
+     - 1024 x 4 bits
+     - Flops
+     - Below the wrapper's macro threshold
+   * - Hazard CAM
+     - 132 x about 70 bits
+     - Flops
+     - Line, chain, way record, opcode and port
+   * - RX queues
+     - 5 ports x 8 data entries of about 600 bits
+     - Flops
+     - The largest flop array
+   * - Tracker records
+     - 132 x about 60 bits
+     - Flops
+     -
+   * - Snoop queues and pending bits
+     - 4 x 8 entries, 132 x 4 bits
+     - Flops
+     -
+   * - Bank write queues
+     - 4 x 4 entries of 63 bits
+     - Flops
+     -
+
+``mkc_ram_1rw`` is the one-port counterpart of ``mkc_ram_1r1w``. It maps an
+array over 4,096 bits to ``fakeram7_256x64`` columns (stacked for deeper banks)
+and is behavioral otherwise. At 2048 sets a bank is 512 deep, two macros per
+column.
+
+Latency budgets
+===============
+
+Cycle 0 is the cycle the message is at the port, and a flop written at the end
+of cycle n drives the next stage in cycle n + 1. The RX queue is empty on
+these paths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 10 10
+
+   * - Path
+     - Stages
+     - Cycles
+     - Target
+   * - Bridge write request to grant
+     - RX register (0), pick (1), hazard and tracker allocation (2), egress
+       pick (3), TX register (4), at the port (5)
+     - 5
+     - 6
+   * - Request to its first snoop, grant or completion after a lookup
+     - RX register (0), pick (1), hazard and bank read issued (2), RAM output
+       register (3), correct (4), compare (5), decide with tracker and snoop
+       queue written (6), egress pick (7), TX register (8), at the port (9)
+     - 9
+     - 9
+   * - Last write data flit to completion, no snoop
+     - RX register (0), buffer write and tracker state (1), egress pick (2),
+       TX register (3), at the port (4)
+     - 4
+     - 4
+   * - Request to AR, free line
+     - as the lookup path to decide (6), memory command pick (7), AR
+       register (8), at the port (9)
+     - 9
+     - 9
+   * - Memory R to the first data flit
+     - R register (0), bypass pick (1), TX register (2), at the port (3)
+     - 3
+     - 4
+   * - Failing memory response to ``irq``
+     - R register (0), done event (1), tracker event register (2), holding
+       register (3), status bit (4), ``irq`` (5)
+     - 5
+     - 16
+
+The stages deep enough to need their own cycle at 3.0 ns are the hazard
+compare (132 x 42 bits), the eight-way compare after correction, the victim
+pick and the egress picks. The decide stage writes the tracker and snoop
+queue flops directly, which is what brings the lookup path to 9 cycles, and
+the load record is therefore combinational out of the decide stage.
+
+Inter-unit records
+==================
+
+The port lists are in the unit headers under ``rtl/home/`` and the records in
+``mkc_home_pkg``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 54
+
+   * - Record
+     - Between
+     - Carries
+   * - ``mkc_hn_request_t``
+     - Ingress to pipeline
+     - Tracker, opcode, port, tag, line
+   * - ``mkc_hn_alloc_t``
+     - Pipeline to trackers
+     - New transaction, waiting or not
+   * - ``mkc_hn_load_t``
+     - Pipeline to trackers
+     - Hit, way, corrected entry, victim and eviction tracker
+   * - ``mkc_hn_snoop_request_t``
+     - Pipeline to snoop unit
+     - Kind, tracker, targets, exclusive, line
+   * - ``mkc_hn_sf_write_t``
+     - Trackers to pipeline
+     - Update of one way, releasing its hold
+   * - ``mkc_hn_ack_t``
+     - Ingress to trackers
+     - Bridge acknowledge or completion acknowledge
+   * - ``mkc_hn_snoop_response_t``
+     - Ingress to snoop unit
+     - One per CPU port per cycle
+   * - ``mkc_hn_snoop_expect_t``
+     - Snoop unit to ingress
+     - Per tracker, the port whose snoop data is wanted
+   * - ``mkc_hn_snoop_done_t``
+     - Snoop unit to trackers
+     - Dirty data in the line, agents that kept S
+   * - ``mkc_hn_snoop_message_t``
+     - Snoop unit to egress
+     - One per CPU port
+   * - ``mkc_hn_dbuf_write_t``, ``mkc_hn_dbuf_written_t``
+     - Ingress to data buffer, data buffer to trackers and snoop unit
+     - Row write, and its event
+   * - ``mkc_hn_dbuf_read_t``, ``mkc_hn_dbuf_response_t``
+     - Egress and memory port with the data buffer
+     - Row read, merge, response in order
+   * - ``mkc_hn_mem_command_t``, ``mkc_hn_mem_done_t``
+     - Trackers with the memory port
+     - Burst commands, R and B completion
+   * - ``mkc_hn_mem_beat_t``
+     - Memory port to data buffer and egress
+     - Every R beat
+   * - ``mkc_hn_tx_want_t``
+     - Trackers to egress and registers
+     - Per tracker, what it wants sent and to whom
+   * - ``mkc_hn_retry_t``
+     - Ingress to egress
+     - Retry per port
+   * - ``mkc_hn_err_event_t``
+     - Every unit to registers
+     - One log record, possibly to be completed from the tracker
