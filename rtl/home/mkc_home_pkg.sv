@@ -89,7 +89,7 @@ package mkc_home_pkg;
     HN_OP_BACK_INVALIDATE = 4'd10   // eviction tracker
   } mkc_hn_op_e;
 
-  // ingress to pipeline, one per cycle; the tracker is taken before the request enters
+  // ingress to pipeline, one per cycle, with its tracker already taken
   typedef struct packed {
     logic            valid;
     mkc_hn_tracker_t id;
@@ -100,8 +100,8 @@ package mkc_home_pkg;
   } mkc_hn_request_t;
 
   // SNOOP FILTER ENTRY
-  // The tag field is as wide as the smallest set count needs; a RAM stores only the low
-  // LINE_ADDR_W - log2(SF_SETS) bits of it.
+  // The tag field is as wide as the smallest set count needs. A bank stores only its low
+  // LINE_ADDR_W - log2(SF_SETS) bits.
   localparam int unsigned SF_TAG_W = LINE_ADDR_W - SF_BANK_W;
   localparam int unsigned SF_CHECK_W = CHECK_W;  // one SECDED code word per entry
 
@@ -144,11 +144,11 @@ package mkc_home_pkg;
     mkc_chi_rxreq_e   kind;      // SnpShared, SnpUnique or SnpOnce
     mkc_hn_tracker_t  id;        // requester, or the eviction tracker of a victim
     mkc_hn_presence_t targets;
-    logic             exclusive;  // the one target is the unique owner and may return data
+    logic             exclusive;  // the one target is the unique owner
     mkc_line_addr_t   line_addr;
   } mkc_hn_snoop_request_t;
 
-  // snoop unit to ingress, per tracker: the agent whose snoop data may arrive now
+  // snoop unit to ingress, per tracker, the agent whose snoop data may arrive now
   typedef struct packed {
     logic         valid;
     mkc_hn_port_t port;
@@ -189,7 +189,7 @@ package mkc_home_pkg;
     logic            waiting;    // joined the tail of the line's wait chain
   } mkc_hn_alloc_t;
 
-  // decide stage, one per cycle; a victim starts its eviction tracker in the same cycle
+  // decide stage, one per cycle, also starting the eviction tracker of a victim
   typedef struct packed {
     logic             valid;
     mkc_hn_tracker_t  id;
@@ -269,7 +269,7 @@ package mkc_home_pkg;
     DATA_SRC_MEMORY     = 2'd3
   } mkc_hn_data_source_e;
 
-  // one row write per cycle; data, byte mask and poison ride beside it
+  // one row write per cycle, with data, byte mask and poison beside it
   typedef struct packed {
     logic                valid;
     mkc_hn_tracker_t     id;
@@ -289,8 +289,7 @@ package mkc_home_pkg;
     logic                poison;     // any chunk of the row poisoned
   } mkc_hn_dbuf_written_t;
 
-  // one row read per cycle; a merge reads the old row, then the new one, and returns new
-  // bytes over old with a full mask
+  // one row read per cycle, a merge taking two
   typedef struct packed {
     logic              valid;
     mkc_hn_tracker_t   id;
@@ -299,7 +298,7 @@ package mkc_home_pkg;
     logic              beat;
   } mkc_hn_dbuf_read_t;
 
-  // read data in request order; data, byte mask and poison ride beside it
+  // read data in request order, with data, byte mask and poison beside it
   typedef struct packed {
     logic            valid;
     mkc_hn_tracker_t id;
@@ -333,7 +332,7 @@ package mkc_home_pkg;
   } mkc_hn_mem_done_t;
 
   // EGRESS
-  // what each tracker wants sent to its requester; the egress picks per port and channel
+  // what each tracker wants sent to its requester
   typedef struct packed {
     logic            grant;         // data-buffer grant on the request channel
     logic            completion;
@@ -397,7 +396,7 @@ package mkc_home_pkg;
     logic             set_valid;
     mkc_hn_set_t      set;
     mkc_hn_way_t      way;
-    mkc_hn_presence_t agents;    // snoop timeout: agents whose response is missing
+    mkc_hn_presence_t agents;    // snoop timeout, agents whose response is missing
     logic             answered;  // timeout after the requester had its answer
   } mkc_hn_err_event_t;
 
