@@ -661,7 +661,7 @@ class mkc_hn_tb_agent;
     if (mkc_hn_percent(cfg.agent_poison_percent)) entry.poison[$urandom_range(CHUNKS - 1)] = 1'b1;
     entry.state  = CACHE_UD;
     stores++;
-    monitor.agent_store(port, line, entry.data, entry.poison, now);
+    monitor.agent_store(port, line, entry.data);
   endfunction
 
   // DIRECTED REQUESTS

@@ -205,12 +205,11 @@ package mkc_hn_tb_pkg;
     endcase
   endfunction
 
-  typedef class mkc_hn_tb_memory;
-
   `include "mkc_hn_tb_config.svh"
   `include "mkc_hn_tb_credit.svh"
   `include "mkc_hn_tb_lines.svh"
   `include "mkc_hn_ref_model.svh"
+  `include "mkc_hn_coherence.svh"
   `include "mkc_hn_tb_monitor.svh"
   `include "mkc_hn_tb_memory.svh"
   `include "mkc_hn_tb_bridge.svh"

@@ -451,7 +451,11 @@ module tb_home
       dump_state();
       finish_test();
     end
-    if (mkc_hn_tb_errors >= mkc_hn_tb_error_limit) finish_test();
+    if (mkc_hn_tb_errors + monitor.errors() >= mkc_hn_tb_error_limit) begin
+      monitor.ref_model.settings.quiet = 1;
+      monitor.ref_model.coherence.quiet = 1;
+      finish_test();
+    end
   endfunction
 
   function automatic void drive_ports();
@@ -512,7 +516,6 @@ module tb_home
     bridge.dump_state();
     foreach (agents[port]) agents[port].dump_state();
     memory.dump_state();
-    monitor.dump_state();
   endfunction
 
   // APB MASTER
@@ -631,6 +634,7 @@ module tb_home
     if (test_done) return;
     test_done = 1;
     monitor.final_check();
+    monitor.summary();
     $display("SUMMARY: cycles %0d, bridge requests %0d resends %0d commits %0d aborts %0d reads %0d, agent requests %0d, memory AR %0d AW %0d",
              cycle, bridge.requests, bridge.resends, bridge.commits, bridge.aborts,
              bridge.reads_done, agent_requests(), memory.ar_count, memory.aw_count);
@@ -668,7 +672,9 @@ module tb_home
     memory   = new(cfg);
     bridge   = new(cfg, pool);
     foreach (agents[port]) agents[port] = new(cfg, pool, monitor, port);
-    monitor.memory = memory;
+    foreach (pool.lines[index]) begin
+      monitor.preload(pool.lines[index], memory.read_line(pool.lines[index]), '0);
+    end
     $display("NOTE: test %s seed %0d %s", cfg.test, cfg.seed, cfg.describe());
     engine_on = 1;
     main_reset(4);
