@@ -405,11 +405,15 @@ module mkc_home_port_checker
   // W beats follow their AW, with WLAST on the last row. Each burst gets one response, and a
   // line has at most one burst outstanding. The next burst of a line must come in a later
   // cycle than the response that ends the previous one.
+  // Tests that put unexpected memory responses on the port on purpose turn these checks off.
+  bit     check_memory;
   int     w_beat;
   int     w_ids [$];
   longint write_lines [int][$];   // by ID, W complete and B not yet taken
   longint read_lines [int][$];
   bit     line_open [longint];
+
+  initial check_memory = !$test$plusargs("inject_faults");
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -448,7 +452,7 @@ module mkc_home_port_checker
       end
       if (mem_bvalid && mem_bready) begin
         automatic int id = int'(mem_bid);
-        assert (write_lines.exists(id) && write_lines[id].size() > 0)
+        assert (!check_memory || write_lines.exists(id) && write_lines[id].size() > 0)
         else $error("B for ID 0x%0h with no write outstanding", id);
         if (write_lines.exists(id) && write_lines[id].size() > 0) begin
           line_open.delete(write_lines[id].pop_front());
@@ -456,7 +460,7 @@ module mkc_home_port_checker
       end
       if (mem_rvalid && mem_rready && mem_rlast) begin
         automatic int id = int'(mem_rid);
-        assert (read_lines.exists(id) && read_lines[id].size() > 0)
+        assert (!check_memory || read_lines.exists(id) && read_lines[id].size() > 0)
         else $error("R burst for ID 0x%0h with no read outstanding", id);
         if (read_lines.exists(id) && read_lines[id].size() > 0) begin
           line_open.delete(read_lines[id].pop_front());

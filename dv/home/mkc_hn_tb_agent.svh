@@ -25,6 +25,8 @@ class mkc_hn_tb_chi_txn;
   mkc_hn_poison_t      rpoison;
   bit                  answered;          // data or completion in, acknowledge to send
   bit                  ack_sent;
+  longint              at_cycle = -1;     // a directed request goes no earlier than this cycle
+  bit                  finished;          // acknowledge sent, or WriteBack or Evict completed
 
   function string describe(int port);
     return $sformatf("agent %0d %s tag %0d line 0x%0h", port, mkc_hn_chi_op_name(opcode), tag, line);
@@ -87,6 +89,8 @@ class mkc_hn_tb_agent;
   bit                   traffic_on = 1;
   bit                   stores_on = 1;
   bit                   snoops_held;         // no snoop response goes out while set
+  mkc_chi_rsp_t         injected_rsps[$];    // responses no snoop or answer asked for
+  mkc_chi_wdat_t        injected_flits[$];
   longint               first_credit_delay = -1;
 
   // statistics
@@ -372,6 +376,7 @@ class mkc_hn_tb_agent;
           mkc_hn_tb_error($sformatf("%s: completion while not waiting for an answer",
                                     txn.describe(port)));
         end
+        txn.finished = 1;
         txns.delete(tag);
         cache.delete(txn.line);
       end
@@ -491,6 +496,12 @@ class mkc_hn_tb_agent;
   function void plan_response(longint next);
     rsp_valid = 0;
     if (!rsp_credit.available()) return;
+    if (injected_rsps.size() > 0) begin
+      rsp_credit.spend();
+      rsp_valid = 1;
+      rsp       = injected_rsps.pop_front();
+      return;
+    end
     foreach (rsp_queue[position]) begin
       mkc_hn_tb_rsp_item item = rsp_queue[position];
       if (item.due > next) continue;
@@ -508,6 +519,7 @@ class mkc_hn_tb_agent;
   // The acknowledge ends the transaction, so the tag and the line are free from here.
   function void finish(mkc_hn_tb_chi_txn txn);
     txn.ack_sent = 1;
+    txn.finished = 1;
     txns.delete(txn.tag);
     if (cache.exists(txn.line)) begin
       cache[txn.line].pending_tag = -1;
@@ -520,6 +532,14 @@ class mkc_hn_tb_agent;
     mkc_hn_tb_dat_item flits;
     int                row;
     dat_valid = 0;
+    if (injected_flits.size() > 0 && dat_credit.available()) begin
+      dat_credit.spend();
+      dat_valid  = 1;
+      dat        = injected_flits.pop_front();
+      dat_data   = mkc_hn_random_line();
+      dat_poison = '0;
+      return;
+    end
     if (dat_queue.size() == 0 || !dat_credit.available()) return;
     flits = dat_queue[0];
     if (flits.due > next || (flits.after != null && !flits.after.sent)) return;
@@ -550,7 +570,7 @@ class mkc_hn_tb_agent;
       return;
     end
     if (!req_credit.available()) return;
-    txn = take_directed();
+    txn = take_directed(next);
     if (txn == null && traffic_on && ops_left > 0 && mkc_hn_percent(cfg.agent_req_percent)) begin
       txn = make_random();
       if (txn != null) ops_left--;
@@ -585,9 +605,10 @@ class mkc_hn_tb_agent;
     return -1;
   endfunction
 
-  function mkc_hn_tb_chi_txn open_request(longint line, mkc_chi_op_e opcode, int tag);
-    mkc_hn_tb_chi_txn     txn = new();
+  function mkc_hn_tb_chi_txn open_request(longint line, mkc_chi_op_e opcode, int tag,
+                                         mkc_hn_tb_chi_txn txn = null);
     mkc_hn_tb_cache_entry entry;
+    if (txn == null) txn = new();
     if (!cache.exists(line)) begin
       entry       = new();
       entry.line  = line;
@@ -665,30 +686,53 @@ class mkc_hn_tb_agent;
   endfunction
 
   // DIRECTED REQUESTS
-  function mkc_hn_tb_chi_txn take_directed();
+  function mkc_hn_tb_chi_txn take_directed(longint next);
     mkc_hn_tb_chi_txn     txn;
     mkc_hn_tb_cache_entry entry;
     int                   tag;
     if (directed.size() == 0) return null;
     txn   = directed[0];
+    if (txn.at_cycle > next) return null;
     entry = cache.exists(txn.line) ? cache[txn.line] : null;
     if (entry != null && entry.pending_tag >= 0) return null;
     tag = free_tag();
     if (tag < 0) return null;
     void'(directed.pop_front());
-    return open_request(txn.line, txn.opcode, tag);
+    return open_request(txn.line, txn.opcode, tag, txn);
   endfunction
 
-  function void request(longint line, mkc_chi_op_e opcode);
+  function mkc_hn_tb_chi_txn request(longint line, mkc_chi_op_e opcode, longint at_cycle = -1);
     mkc_hn_tb_chi_txn txn = new();
-    txn.line   = line;
-    txn.opcode = opcode;
+    txn.line     = line;
+    txn.opcode   = opcode;
+    txn.at_cycle = at_cycle;
     directed.push_back(txn);
+    return txn;
+  endfunction
+
+  function void inject_response(mkc_chi_txrsp_e kind, int id, bit data);
+    mkc_chi_rsp_t message;
+    message.kind   = kind;
+    message.shared = 1'b0;
+    message.data   = data;
+    message.slice  = mkc_slice_t'(cfg.slice_id);
+    message.id     = mkc_hn_id_t'(id);
+    injected_rsps.push_back(message);
+  endfunction
+
+  function void inject_flit(mkc_chi_txdat_e kind, int id, int row);
+    mkc_chi_wdat_t message;
+    message.kind  = kind;
+    message.slice = mkc_slice_t'(cfg.slice_id);
+    message.id    = mkc_hn_id_t'(id);
+    message.beat  = row[0];
+    message.last  = (row == cfg.rows_per_line - 1);
+    injected_flits.push_back(message);
   endfunction
 
   function bit idle();
     return txns.size() == 0 && directed.size() == 0 && rsp_queue.size() == 0 &&
-        dat_queue.size() == 0;
+        dat_queue.size() == 0 && injected_rsps.size() == 0 && injected_flits.size() == 0;
   endfunction
 
   function bit done();

@@ -6,6 +6,7 @@ class mkc_hn_tb_io_txn;
   longint         line;
   bit             relaxed;
   int             stream;
+  longint         at_cycle = -1;    // a directed request goes no earlier than this cycle
   mkc_hn_line_t   data;
   mkc_hn_mask_t   mask;
   mkc_hn_poison_t poison;
@@ -85,6 +86,9 @@ class mkc_hn_tb_bridge;
   bit                  traffic_on = 1;
   bit                  acks_held;              // no acknowledge goes out while set
   bit                  lane_held[2];           // no new request on the lane while set
+  bit                  data_held;              // no write data goes out while set
+  mkc_fab_ack_t        injected_acks[$];       // acknowledges no transaction expects
+  mkc_fab_wdat_t       injected_flits[$];      // data flits no grant asked for
 
   // statistics
   int                  requests;
@@ -371,6 +375,12 @@ class mkc_hn_tb_bridge;
         if (chosen == null || txn.completion_cycle < chosen.completion_cycle) chosen = txn;
       end
     end
+    if (injected_acks.size() > 0 && rsp_credit.available()) begin
+      rsp_credit.spend();
+      ack_valid = 1;
+      ack       = injected_acks.pop_front();
+      return;
+    end
     if (chosen == null || acks_held || !rsp_credit.available()) return;
     rsp_credit.spend();
     if (chosen.force_commit >= 0) begin
@@ -404,7 +414,16 @@ class mkc_hn_tb_bridge;
     mkc_hn_tb_io_txn txn;
     int              row;
     dat_valid = 0;
-    if (data_queue.size() == 0 || !dat_credit.available()) return;
+    if (injected_flits.size() > 0 && dat_credit.available()) begin
+      dat_credit.spend();
+      dat_valid  = 1;
+      dat        = injected_flits.pop_front();
+      dat_data   = mkc_hn_random_line();
+      dat_mask   = '1;
+      dat_poison = '0;
+      return;
+    end
+    if (data_held || data_queue.size() == 0 || !dat_credit.available()) return;
     if (!txns.exists(data_queue[0])) begin
       void'(data_queue.pop_front());
       return;
@@ -440,7 +459,7 @@ class mkc_hn_tb_bridge;
       return;
     end
     if (lane_held[lane] || !lane_credit[lane].available()) return;
-    txn = take_directed(lane);
+    txn = take_directed(lane, next);
     if (txn == null && traffic_on && ops_left > 0 && mkc_hn_percent(cfg.io_req_percent)) begin
       txn = make_random(lane == 1);
       if (txn != null) ops_left--;
@@ -546,11 +565,12 @@ class mkc_hn_tb_bridge;
 
   // DIRECTED REQUESTS
   // A directed request waits for its lane credit, its tag and its line like any other.
-  function mkc_hn_tb_io_txn take_directed(int lane);
+  function mkc_hn_tb_io_txn take_directed(int lane, longint next);
     foreach (directed[position]) begin
       mkc_hn_tb_io_txn txn = directed[position];
       int              tag = txn.tag;
       if (txn.is_write != (lane == 1)) continue;
+      if (txn.at_cycle > next) return null;
       if (tag < 0) tag = free_tag(txn.is_write);
       if (tag < 0 || !tag_free(tag) || !line_free(txn.line)) return null;
       directed.delete(position);
@@ -588,8 +608,26 @@ class mkc_hn_tb_bridge;
     return txn;
   endfunction
 
+  function void inject_ack(int tag, bit commit);
+    mkc_fab_ack_t message;
+    message.commit = commit;
+    message.slice  = mkc_slice_t'(cfg.slice_id);
+    message.tag    = mkc_tag_t'(tag);
+    injected_acks.push_back(message);
+  endfunction
+
+  function void inject_flit(int tag, int row);
+    mkc_fab_wdat_t message;
+    message.slice = mkc_slice_t'(cfg.slice_id);
+    message.tag   = mkc_tag_t'(tag);
+    message.beat  = row[0];
+    message.last  = (row == cfg.rows_per_line - 1);
+    injected_flits.push_back(message);
+  endfunction
+
   function bit idle();
-    return txns.size() == 0 && directed.size() == 0;
+    return txns.size() == 0 && directed.size() == 0 && injected_acks.size() == 0 &&
+        injected_flits.size() == 0;
   endfunction
 
   function bit done();

@@ -42,6 +42,11 @@ class mkc_hn_tb_memory;
   mkc_hn_tb_burst  r_current;
   int              line_open[longint];  // ID of the burst outstanding on a line
   bit              held_ids[int];       // no response for these IDs until released
+  bit              held_lines[longint]; // no response for bursts of these lines until released
+  int              forced_rresp[longint][$];  // response of the next reads of a line, every row
+  int              forced_bresp[longint][$];
+  mkc_hn_poison_t  forced_ruser[longint][$];
+  int              injected_b[$];       // B responses for IDs with no write outstanding
   bit              in_reset_q = 1;
 
   // statistics
@@ -87,8 +92,30 @@ class mkc_hn_tb_memory;
     held_ids.delete(id);
   endfunction
 
+  function void hold_line(longint line);
+    held_lines[line] = 1;
+  endfunction
+
+  function void release_line(longint line);
+    held_lines.delete(line);
+  endfunction
+
+  function void force_read(longint line, int resp, mkc_hn_poison_t poison = '0);
+    forced_rresp[line].push_back(resp);
+    forced_ruser[line].push_back(poison);
+  endfunction
+
+  function void force_write(longint line, int resp);
+    forced_bresp[line].push_back(resp);
+  endfunction
+
+  function void inject_b(int id);
+    injected_b.push_back(id);
+  endfunction
+
   function bit idle();
-    return aw_open.size() == 0 && writes.size() == 0 && reads.size() == 0;
+    return aw_open.size() == 0 && writes.size() == 0 && reads.size() == 0 &&
+        injected_b.size() == 0;
   endfunction
 
   function void reset();
@@ -156,7 +183,7 @@ class mkc_hn_tb_memory;
     if (port.wvalid && wready) accept_w(now, port);
     if (port.arvalid && arready) accept_ar(now, port);
     if (bvalid && port.bready) begin
-      line_open.delete(b_current.line);
+      if (b_current.line >= 0) line_open.delete(b_current.line);
       foreach (writes[position]) begin
         if (writes[position] == b_current) begin
           writes.delete(position);
@@ -230,6 +257,9 @@ class mkc_hn_tb_memory;
     burst.resp = 0;
     if (mkc_hn_permille(cfg.mem_wr_slverr_permille)) burst.resp = 2;
     else if (mkc_hn_permille(cfg.mem_wr_decerr_permille)) burst.resp = 3;
+    if (forced_bresp.exists(burst.line) && forced_bresp[burst.line].size() > 0) begin
+      burst.resp = forced_bresp[burst.line].pop_front();
+    end
     if (burst.resp != 0) b_errors++;
     writes.push_back(burst);
   endfunction
@@ -268,6 +298,11 @@ class mkc_hn_tb_memory;
       if (burst.row_resp[row] != 0 && row < cfg.rows_per_line) r_errors++;
     end
     burst.row_poison_extra = '0;
+    if (forced_rresp.exists(burst.line) && forced_rresp[burst.line].size() > 0) begin
+      int resp = forced_rresp[burst.line].pop_front();
+      for (int row = 0; row < ROWS_MAX; row++) burst.row_resp[row] = resp;
+      burst.row_poison_extra = forced_ruser[burst.line].pop_front();
+    end
     for (int row = 0; row < cfg.rows_per_line; row++) begin
       if (mkc_hn_permille(cfg.mem_poison_permille)) begin
         burst.row_poison_extra[row*(cfg.row_bytes/8)+$urandom_range(cfg.row_bytes/8-1)] = 1'b1;
@@ -292,7 +327,7 @@ class mkc_hn_tb_memory;
     int candidates[$];
     foreach (list[position]) begin
       if (list[position].due < 0 || list[position].due > cycle) continue;
-      if (held_ids.exists(list[position].id)) continue;
+      if (held_ids.exists(list[position].id) || held_lines.exists(list[position].line)) continue;
       if (!oldest_of_id(list, position)) continue;
       if (cfg.mem_in_order && position != 0) continue;
       candidates.push_back(position);
@@ -303,6 +338,12 @@ class mkc_hn_tb_memory;
 
   function void drive_b(longint cycle);
     int position;
+    if (b_current == null && injected_b.size() > 0) begin
+      b_current      = new();
+      b_current.id   = injected_b.pop_front();
+      b_current.line = -1;
+      b_current.resp = 0;
+    end
     if (b_current == null) begin
       position = pick(writes, cycle);
       if (position >= 0) b_current = writes[position];

@@ -252,9 +252,18 @@ module tb_home
   bit                apb_polling;    // background register polls are no progress
   longint            reset_cycle_one = -1;  // cycle 1 after the last main reset
   longint            link_cycle_one = -1;   // cycle 1 after the last link reset
+  longint            link_release_cycle_one = -1;  // the same, known to the releasing task
   mkc_hn_io_wires_t  io_wires;
   mkc_hn_cpu_wires_t cpu_wires[NUM_CPU_PORTS];
   mkc_hn_mem_wires_t mem_wires;
+
+  // FIRST-CYCLE REGISTER READ
+  // A read of ID whose setup phase is the cycle the reset is released, so its access phase
+  // is cycle 1. The engine drives it, because only the engine knows the release edge.
+  bit                first_read_armed;
+  int                first_read_step;
+  bit                first_read_done;
+  localparam logic [31:0] ID_VALUE = 32'h4D4B_4801;
 
   always @(posedge clk) edge_count <= edge_count + 1;
 
@@ -421,7 +430,9 @@ module tb_home
       rst_n <= 1'b1;
       io_link_rst_n <= 1'b1;
       release_request = 0;
+      if (first_read_armed) first_read_step = 1;
     end
+    first_cycle_read();
     link_reset = in_reset || !io_link_rst_n;
     if (in_reset) begin
       reset_handled = 1;
@@ -456,6 +467,35 @@ module tb_home
       monitor.ref_model.coherence.quiet = 1;
       finish_test();
     end
+  endfunction
+
+  function automatic void first_cycle_read();
+    case (first_read_step)
+      1: begin
+        apb_psel    <= 1'b1;
+        apb_penable <= 1'b0;
+        apb_pwrite  <= 1'b0;
+        apb_paddr   <= '0;
+        apb_pstrb   <= '0;
+        first_read_step = 2;
+      end
+      2: begin
+        apb_penable <= 1'b1;
+        first_read_step = 3;
+      end
+      3: begin
+        if (!apb_pready || apb_prdata !== ID_VALUE || apb_pslverr) begin
+          mkc_hn_tb_error($sformatf("APB read of ID in cycle 1: PREADY %0d PRDATA 0x%08h PSLVERR %0d",
+                                    apb_pready, apb_prdata, apb_pslverr));
+        end
+        apb_psel        <= 1'b0;
+        apb_penable     <= 1'b0;
+        first_read_step  = 0;
+        first_read_armed = 0;
+        first_read_done  = 1;
+      end
+      default: ;
+    endcase
   endfunction
 
   function automatic void drive_ports();
@@ -584,6 +624,7 @@ module tb_home
     io_link_rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     io_link_rst_n <= 1'b1;
+    link_release_cycle_one = edge_count + 2;
     @(posedge clk);
   endtask
 
