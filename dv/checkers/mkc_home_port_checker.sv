@@ -306,8 +306,13 @@ module mkc_home_port_checker
 
       assert property (@(posedge clk) disable iff (!rst_n)
         rx_held[channel] + int'(rx_credit[channel]) <= RX_CREDITS)
-      else $error("CPU port %0d rx channel %0d: the agent holds more than %0d credits", port,
-                  channel, RX_CREDITS);
+      else
+        $error(
+            "CPU port %0d rx channel %0d: the agent holds more than %0d credits",
+            port,
+            channel,
+            RX_CREDITS
+        );
 
       assume property (@(posedge clk) disable iff (!rst_n)
         rx_spend[channel] |-> rx_held[channel] > 0);
@@ -324,7 +329,9 @@ module mkc_home_port_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       cpu_txreq_valid[port] && (cpu_txreq[port].kind inside {CHI_SNP_SHARED, CHI_SNP_UNIQUE,
                                                              CHI_SNP_ONCE}) |->
-        tracker_in_range(cpu_txreq[port].id))
+        tracker_in_range(
+        cpu_txreq[port].id
+    ))
     else $error("CPU port %0d snoop names no tracker", port);
 
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -368,37 +375,53 @@ module mkc_home_port_checker
   // Valid stays high and the payload holds until ready, on every channel.
   assert property (@(posedge clk) disable iff (!active)
     mem_awvalid && !mem_awready |=> mem_awvalid &&
-      $stable({mem_awid, mem_awaddr, mem_awlen, mem_awsize, mem_awburst}))
+      $stable(
+      {mem_awid, mem_awaddr, mem_awlen, mem_awsize, mem_awburst}
+  ))
   else $error("AW changed before AWREADY");
 
   assert property (@(posedge clk) disable iff (!active)
     mem_wvalid && !mem_wready |=> mem_wvalid &&
-      $stable({mem_wdata, mem_wstrb, mem_wlast, mem_wuser}))
+      $stable(
+      {mem_wdata, mem_wstrb, mem_wlast, mem_wuser}
+  ))
   else $error("W changed before WREADY");
 
   assert property (@(posedge clk) disable iff (!active)
     mem_arvalid && !mem_arready |=> mem_arvalid &&
-      $stable({mem_arid, mem_araddr, mem_arlen, mem_arsize, mem_arburst}))
+      $stable(
+      {mem_arid, mem_araddr, mem_arlen, mem_arsize, mem_arburst}
+  ))
   else $error("AR changed before ARREADY");
 
   assume property (@(posedge clk) disable iff (!active)
-    mem_bvalid && !mem_bready |=> mem_bvalid && $stable({mem_bid, mem_bresp}));
+    mem_bvalid && !mem_bready |=> mem_bvalid && $stable(
+      {mem_bid, mem_bresp}
+  ));
 
   assume property (@(posedge clk) disable iff (!active)
     mem_rvalid && !mem_rready |=> mem_rvalid &&
-      $stable({mem_rid, mem_rdata, mem_rresp, mem_rlast, mem_ruser}));
+      $stable(
+      {mem_rid, mem_rdata, mem_rresp, mem_rlast, mem_ruser}
+  ));
 
   // One line per burst
   assert property (@(posedge clk) disable iff (!active)
     mem_awvalid |-> (mem_awaddr[OFFSET_W-1:0] == '0) && (int'(mem_awlen) == ROWS - 1) &&
-                    (mem_awsize == 3'($clog2(STRB_W))) && (mem_awburst == 2'd1) &&
-                    tracker_in_range(mem_awid))
+                    (mem_awsize == 3'($clog2(
+      STRB_W
+  ))) && (mem_awburst == 2'd1) && tracker_in_range(
+      mem_awid
+  ))
   else $error("AW is not one line burst of a tracker");
 
   assert property (@(posedge clk) disable iff (!active)
     mem_arvalid |-> (mem_araddr[OFFSET_W-1:0] == '0) && (int'(mem_arlen) == ROWS - 1) &&
-                    (mem_arsize == 3'($clog2(STRB_W))) && (mem_arburst == 2'd1) &&
-                    tracker_in_range(mem_arid))
+                    (mem_arsize == 3'($clog2(
+      STRB_W
+  ))) && (mem_arburst == 2'd1) && tracker_in_range(
+      mem_arid
+  ))
   else $error("AR is not one line burst of a tracker");
 
   // BURSTS AND RESPONSES

@@ -29,7 +29,8 @@ class mkc_hn_tb_chi_txn;
   bit                  finished;          // acknowledge sent, or WriteBack or Evict completed
 
   function string describe(int port);
-    return $sformatf("agent %0d %s tag %0d line 0x%0h", port, mkc_hn_chi_op_name(opcode), tag, line);
+    return
+        $sformatf("agent %0d %s tag %0d line 0x%0h", port, mkc_hn_chi_op_name(opcode), tag, line);
   endfunction
 endclass
 
@@ -203,8 +204,9 @@ class mkc_hn_tb_agent;
 
   function void check_slice(string what, mkc_slice_t slice);
     if (int'(slice) != cfg.slice_id) begin
-      mkc_hn_tb_error($sformatf("agent %0d: %s names slice %0d, the home is slice %0d", port, what,
-                                slice, cfg.slice_id));
+      mkc_hn_tb_error(
+          $sformatf(
+          "agent %0d: %s names slice %0d, the home is slice %0d", port, what, slice, cfg.slice_id));
     end
   endfunction
 
@@ -228,8 +230,8 @@ class mkc_hn_tb_agent;
 
   function void queue_resend(int tag);
     if (!txns.exists(tag) || !txns[tag].refused) begin
-      mkc_hn_tb_error($sformatf("agent %0d: credit grant matched tag %0d, which has no refusal",
-                                port, tag));
+      mkc_hn_tb_error($sformatf(
+                      "agent %0d: credit grant matched tag %0d, which has no refusal", port, tag));
       return;
     end
     txns[tag].refused = 0;
@@ -254,8 +256,9 @@ class mkc_hn_tb_agent;
         !entry.snooped_out;
 
     if (entry == null || (entry.state == CACHE_I && !giving_up)) begin
-      mkc_hn_tb_error($sformatf("agent %0d: snoop %0d for line 0x%0h, which it does not hold", port,
-                                message.kind, line));
+      mkc_hn_tb_error(
+          $sformatf(
+          "agent %0d: snoop %0d for line 0x%0h, which it does not hold", port, message.kind, line));
     end else if (giving_up) begin
       with_data = pending.opcode == CHI_WRITE_BACK;
       if (message.kind == CHI_SNP_ONCE) begin
@@ -265,8 +268,12 @@ class mkc_hn_tb_agent;
       end
     end else begin
       if (message.kind != CHI_SNP_UNIQUE && entry.state == CACHE_S) begin
-        mkc_hn_tb_error($sformatf("agent %0d: snoop %0d for line 0x%0h, which it holds only in S",
-                                  port, message.kind, line));
+        mkc_hn_tb_error($sformatf(
+                        "agent %0d: snoop %0d for line 0x%0h, which it holds only in S",
+                        port,
+                        message.kind,
+                        line
+                        ));
       end
       with_data = entry.state == CACHE_UD;
       case (message.kind)
@@ -306,15 +313,16 @@ class mkc_hn_tb_agent;
     mkc_hn_tb_cache_entry entry;
     mkc_hn_tb_dat_item    flits = new();
     if (!txns.exists(tag) || txns[tag].opcode != CHI_WRITE_BACK || !txns[tag].awaiting) begin
-      mkc_hn_tb_error($sformatf("agent %0d: data-buffer grant for tag %0d, which has no WriteBack waiting",
-                                port, tag));
+      mkc_hn_tb_error(
+          $sformatf(
+          "agent %0d: data-buffer grant for tag %0d, which has no WriteBack waiting", port, tag));
       return;
     end
     txn   = txns[tag];
     entry = cache[txn.line];
     if (entry.snooped_out) begin
-      mkc_hn_tb_error($sformatf("%s: data-buffer grant after a snoop took the line",
-                                txn.describe(port)));
+      mkc_hn_tb_error($sformatf(
+                      "%s: data-buffer grant after a snoop took the line", txn.describe(port)));
     end
     txn.awaiting = 0;
     txn.granted  = 1;
@@ -334,8 +342,12 @@ class mkc_hn_tb_agent;
     mkc_hn_tb_cache_entry entry;
     check_slice("home response", message.slice);
     if (!txns.exists(tag)) begin
-      mkc_hn_tb_error($sformatf("agent %0d: %s for tag %0d, which has no request", port,
-                                message.kind == FAB_RETRY ? "retry" : "completion", tag));
+      mkc_hn_tb_error($sformatf(
+                      "agent %0d: %s for tag %0d, which has no request",
+                      port,
+                      message.kind == FAB_RETRY ? "retry" : "completion",
+                      tag
+                      ));
       return;
     end
     txn   = txns[tag];
@@ -358,8 +370,8 @@ class mkc_hn_tb_agent;
       return;
     end
 
-    if (message.status == 2'd3) mkc_hn_tb_error($sformatf("%s: completion with status 3",
-                                                          txn.describe(port)));
+    if (message.status == 2'd3)
+      mkc_hn_tb_error($sformatf("%s: completion with status 3", txn.describe(port)));
     case (txn.opcode)
       CHI_WRITE_BACK, CHI_EVICT: begin
         if (txn.opcode == CHI_WRITE_BACK && txn.granted && txn.rows_sent < cfg.rows_per_line) begin
@@ -368,13 +380,17 @@ class mkc_hn_tb_agent;
         if (!txn.granted && (txn.awaiting || txn.refused) && !txn.refused) begin
           non_holder_answers++;
           if (txn.opcode == CHI_WRITE_BACK && !entry.snooped_out) begin
-            mkc_hn_tb_error($sformatf("%s: completed without a grant while the line is still dirty here",
-                                      txn.describe(port)));
+            mkc_hn_tb_error($sformatf(
+                            "%s: completed without a grant while the line is still dirty here",
+                            txn.describe(
+                                port
+                            )
+                            ));
           end
         end
         if (!txn.awaiting && !txn.granted) begin
-          mkc_hn_tb_error($sformatf("%s: completion while not waiting for an answer",
-                                    txn.describe(port)));
+          mkc_hn_tb_error($sformatf(
+                          "%s: completion while not waiting for an answer", txn.describe(port)));
         end
         txn.finished = 1;
         txns.delete(tag);
@@ -382,13 +398,14 @@ class mkc_hn_tb_agent;
       end
       CHI_CLEAN_UNIQUE: begin
         if (!txn.awaiting) begin
-          mkc_hn_tb_error($sformatf("%s: completion while not waiting for an answer",
-                                    txn.describe(port)));
+          mkc_hn_tb_error($sformatf(
+                          "%s: completion while not waiting for an answer", txn.describe(port)));
           return;
         end
         if (entry.state != CACHE_S) begin
-          mkc_hn_tb_error($sformatf("%s: completion without data for a line no longer held",
-                                    txn.describe(port)));
+          mkc_hn_tb_error(
+              $sformatf("%s: completion without data for a line no longer held", txn.describe(port)
+              ));
         end
         txn.awaiting = 0;
         if (message.status != FAB_NONDATA_ERR && entry.state == CACHE_S) entry.state = CACHE_UC;
@@ -410,16 +427,18 @@ class mkc_hn_tb_agent;
     bit                   failed = 0;
     mkc_chi_state_e       granted;
     check_slice("read data flit", wires.txdat.slice);
-    if (!txns.exists(tag) || txns[tag].opcode inside {CHI_WRITE_BACK, CHI_EVICT} ||
-        !(txns[tag].awaiting || txns[tag].rows_seen != 0)) begin
-      mkc_hn_tb_error($sformatf("agent %0d: read data flit for tag %0d, which has no read waiting",
-                                port, tag));
+    if (!txns.exists(
+            tag
+        ) || txns[tag].opcode inside {CHI_WRITE_BACK, CHI_EVICT} ||
+            !(txns[tag].awaiting || txns[tag].rows_seen != 0)) begin
+      mkc_hn_tb_error(
+          $sformatf("agent %0d: read data flit for tag %0d, which has no read waiting", port, tag));
       return;
     end
     txn = txns[tag];
     if (row >= cfg.rows_per_line || txn.rows_seen[row]) begin
-      mkc_hn_tb_error($sformatf("%s: read data flit row %0d is not expected", txn.describe(port),
-                                row));
+      mkc_hn_tb_error($sformatf(
+                      "%s: read data flit row %0d is not expected", txn.describe(port), row));
       return;
     end
     txn.awaiting        = 0;
@@ -438,16 +457,17 @@ class mkc_hn_tb_agent;
     granted = txn.row_state[0];
     for (int index = 0; index < cfg.rows_per_line; index++) begin
       if (txn.row_status[index] == int'(FAB_NONDATA_ERR)) failed = 1;
-      if (txn.row_status[index] == 3) mkc_hn_tb_error($sformatf("%s: read flit with status 3",
-                                                                txn.describe(port)));
+      if (txn.row_status[index] == 3)
+        mkc_hn_tb_error($sformatf("%s: read flit with status 3", txn.describe(port)));
     end
     for (int index = 0; index < cfg.rows_per_line; index++) begin
       if (!failed && txn.row_state[index] != granted) begin
         mkc_hn_tb_error($sformatf("%s: rows carry different granted states", txn.describe(port)));
       end
       if (txn.row_status[index] == int'(FAB_NONDATA_ERR) && txn.row_state[index] != CHI_STATE_S) begin
-        mkc_hn_tb_error($sformatf("%s: non-data error flit with state %0d", txn.describe(port),
-                                  txn.row_state[index]));
+        mkc_hn_tb_error(
+            $sformatf(
+            "%s: non-data error flit with state %0d", txn.describe(port), txn.row_state[index]));
       end
     end
     entry = cache[txn.line];
@@ -490,7 +510,8 @@ class mkc_hn_tb_agent;
     plan_data(next);
     plan_request(next);
     if (stores_on && traffic_on) plan_store(now);
-    for (int channel = 0; channel < 3; channel++) credit_out[channel] = home_credit[channel].next_wire(next);
+    for (int channel = 0; channel < 3; channel++)
+    credit_out[channel] = home_credit[channel].next_wire(next);
   endfunction
 
   function void plan_response(longint next);
@@ -606,7 +627,7 @@ class mkc_hn_tb_agent;
   endfunction
 
   function mkc_hn_tb_chi_txn open_request(longint line, mkc_chi_op_e opcode, int tag,
-                                         mkc_hn_tb_chi_txn txn = null);
+                                          mkc_hn_tb_chi_txn txn = null);
     mkc_hn_tb_cache_entry entry;
     if (txn == null) txn = new();
     if (!cache.exists(line)) begin
@@ -672,15 +693,15 @@ class mkc_hn_tb_agent;
       end
     end
     if (candidates.size() == 0) return;
-    store(now, candidates[$urandom_range(candidates.size() - 1)]);
+    store(now, candidates[$urandom_range(candidates.size()-1)]);
   endfunction
 
   function void store(longint now, longint line);
     mkc_hn_tb_cache_entry entry = cache[line];
     entry.data   = mkc_hn_random_line();
     entry.poison = '0;
-    if (mkc_hn_percent(cfg.agent_poison_percent)) entry.poison[$urandom_range(CHUNKS - 1)] = 1'b1;
-    entry.state  = CACHE_UD;
+    if (mkc_hn_percent(cfg.agent_poison_percent)) entry.poison[$urandom_range(CHUNKS-1)] = 1'b1;
+    entry.state = CACHE_UD;
     stores++;
     monitor.agent_store(port, line, entry.data);
   endfunction
@@ -691,7 +712,7 @@ class mkc_hn_tb_agent;
     mkc_hn_tb_cache_entry entry;
     int                   tag;
     if (directed.size() == 0) return null;
-    txn   = directed[0];
+    txn = directed[0];
     if (txn.at_cycle > next) return null;
     entry = cache.exists(txn.line) ? cache[txn.line] : null;
     if (entry != null && entry.pending_tag >= 0) return null;
@@ -742,8 +763,8 @@ class mkc_hn_tb_agent;
   function void dump_state();
     foreach (txns[tag]) begin
       mkc_hn_tb_chi_txn txn = txns[tag];
-      $display("  %s: awaiting %0d refused %0d granted %0d rows %b answered %0d", txn.describe(port),
-               txn.awaiting, txn.refused, txn.granted, txn.rows_seen, txn.answered);
+      $display("  %s: awaiting %0d refused %0d granted %0d rows %b answered %0d", txn.describe(port
+               ), txn.awaiting, txn.refused, txn.granted, txn.rows_seen, txn.answered);
     end
     foreach (cache[line]) begin
       $display("  agent %0d line 0x%0h %s%s", port, line, mkc_hn_state_name(cache[line].state),

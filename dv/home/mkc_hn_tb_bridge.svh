@@ -201,8 +201,8 @@ class mkc_hn_tb_bridge;
 
   function void check_slice(string what, mkc_slice_t slice);
     if (int'(slice) != cfg.slice_id) begin
-      mkc_hn_tb_error($sformatf("%s names slice %0d, the home is slice %0d", what, slice,
-                                cfg.slice_id));
+      mkc_hn_tb_error($sformatf(
+                      "%s names slice %0d, the home is slice %0d", what, slice, cfg.slice_id));
     end
   endfunction
 
@@ -224,7 +224,8 @@ class mkc_hn_tb_bridge;
       int tag = int'(message.tag);
       mkc_hn_tb_io_txn txn;
       if (!txns.exists(tag) || !txns[tag].is_write || !txns[tag].awaiting) begin
-        mkc_hn_tb_error($sformatf("data-buffer grant for tag %0d, which has no write waiting", tag));
+        mkc_hn_tb_error($sformatf("data-buffer grant for tag %0d, which has no write waiting", tag
+                        ));
         return;
       end
       txn = txns[tag];
@@ -251,14 +252,18 @@ class mkc_hn_tb_bridge;
     mkc_hn_tb_io_txn txn;
     check_slice("I/O response", message.slice);
     if (!txns.exists(tag)) begin
-      mkc_hn_tb_error($sformatf("%s for tag %0d, which has no request",
-                                message.kind == FAB_RETRY ? "retry" : "completion", tag));
+      mkc_hn_tb_error($sformatf(
+                      "%s for tag %0d, which has no request",
+                      message.kind == FAB_RETRY ? "retry" : "completion",
+                      tag
+                      ));
       return;
     end
     txn = txns[tag];
     if (message.kind == FAB_RETRY) begin
       if (!txn.awaiting || txn.rows_seen != 0) begin
-        mkc_hn_tb_error($sformatf("retry of %s, which is not waiting for an answer", txn.describe()));
+        mkc_hn_tb_error($sformatf("retry of %s, which is not waiting for an answer", txn.describe()
+                        ));
         return;
       end
       txn.awaiting = 0;
@@ -280,8 +285,8 @@ class mkc_hn_tb_bridge;
                       ));
       return;
     end
-    if (message.status == 2'd3) mkc_hn_tb_error($sformatf("completion of %s with status 3",
-                                                          txn.describe()));
+    if (message.status == 2'd3)
+      mkc_hn_tb_error($sformatf("completion of %s with status 3", txn.describe()));
     txn.completed        = 1;
     txn.status           = int'(message.status);
     txn.completion_cycle = now;
@@ -303,14 +308,16 @@ class mkc_hn_tb_bridge;
     int              tag = int'(port.txdat.tag);
     int              row = int'(port.txdat.beat);
     mkc_hn_tb_io_txn txn;
-    if (!txns.exists(tag) || txns[tag].is_write || !(txns[tag].awaiting || txns[tag].rows_seen != 0))
-        begin
+    if (!txns.exists(
+            tag
+        ) || txns[tag].is_write || !(txns[tag].awaiting || txns[tag].rows_seen != 0)) begin
       mkc_hn_tb_error($sformatf("read data flit for tag %0d, which has no read waiting", tag));
       return;
     end
     txn = txns[tag];
     if (row >= cfg.rows_per_line || txn.rows_seen[row]) begin
-      mkc_hn_tb_error($sformatf("read data flit row %0d of %s is not expected", row, txn.describe()));
+      mkc_hn_tb_error($sformatf("read data flit row %0d of %s is not expected", row, txn.describe()
+                      ));
       return;
     end
     if (port.txdat.status == 2'd3) begin
@@ -346,7 +353,8 @@ class mkc_hn_tb_bridge;
     plan_data(next);
     plan_request(1, next);
     plan_request(0, next);
-    for (int channel = 0; channel < 3; channel++) credit_out[channel] = home_credit[channel].next_wire(next);
+    for (int channel = 0; channel < 3; channel++)
+    credit_out[channel] = home_credit[channel].next_wire(next);
   endfunction
 
   // A strict write is acknowledged once every earlier write of its stream has its completion,
@@ -545,7 +553,7 @@ class mkc_hn_tb_bridge;
       txn.mask   = (txn.opcode == FAB_WR_FULL || mkc_hn_percent(20)) ? '1 : mkc_hn_random_mask();
       if (txn.opcode == FAB_WR_PARTIAL && mkc_hn_percent(5)) txn.mask = '0;
       txn.poison = '0;
-      if (mkc_hn_percent(cfg.io_poison_percent)) txn.poison[$urandom_range(CHUNKS - 1)] = 1'b1;
+      if (mkc_hn_percent(cfg.io_poison_percent)) txn.poison[$urandom_range(CHUNKS-1)] = 1'b1;
     end else begin
       txn.opcode = mkc_hn_percent(cfg.io_nosnoop_percent) ? FAB_RD_NOSNOOP : FAB_RD_SNAPSHOT;
     end

@@ -24,8 +24,8 @@ class mkc_hn_tb_credit_in;
     received++;
     if (first_cycle < 0) first_cycle = now;
     if (held > limit) begin
-      mkc_hn_tb_error($sformatf("home handed out %0d credits on %s, more than %0d", held, name,
-                                limit));
+      mkc_hn_tb_error($sformatf(
+                      "home handed out %0d credits on %s, more than %0d", held, name, limit));
     end
   endfunction
 

@@ -50,7 +50,7 @@ class mkc_hn_tb_lines;
   endfunction
 
   function longint random_line();
-    return lines[$urandom_range(lines.size() - 1)];
+    return lines[$urandom_range(lines.size()-1)];
   endfunction
 
   function longint line_in_set(int set, int index);

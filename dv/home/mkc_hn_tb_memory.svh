@@ -114,8 +114,7 @@ class mkc_hn_tb_memory;
   endfunction
 
   function bit idle();
-    return aw_open.size() == 0 && writes.size() == 0 && reads.size() == 0 &&
-        injected_b.size() == 0;
+    return aw_open.size() == 0 && writes.size() == 0 && reads.size() == 0 && injected_b.size() == 0;
   endfunction
 
   function void reset();
@@ -151,8 +150,14 @@ class mkc_hn_tb_memory;
       good = 0;
     end
     if (len != cfg.rows_per_line - 1 || size != $clog2(cfg.row_bytes) || burst != 1) begin
-      mkc_hn_tb_error($sformatf("memory %s of line 0x%0h has len %0d size %0d burst %0d", channel,
-                                addr >> OFFSET_W, len, size, burst));
+      mkc_hn_tb_error($sformatf(
+                      "memory %s of line 0x%0h has len %0d size %0d burst %0d",
+                      channel,
+                      addr >> OFFSET_W,
+                      len,
+                      size,
+                      burst
+                      ));
       good = 0;
     end
     if (!id_in_range(id)) begin
@@ -220,8 +225,14 @@ class mkc_hn_tb_memory;
     burst.id       = int'(port.awid);
     burst.line     = longint'(port.awaddr) >> OFFSET_W;
     burst.accepted = now;
-    void'(check_address("AW", burst.id, longint'(port.awaddr), int'(port.awlen),
-                        int'(port.awsize), int'(port.awburst)));
+    void'(check_address(
+        "AW",
+        burst.id,
+        longint'(port.awaddr),
+        int'(port.awlen),
+        int'(port.awsize),
+        int'(port.awburst)
+    ));
     line_open[burst.line] = burst.id;
     aw_open.push_back(burst);
     aw_count++;
@@ -246,8 +257,8 @@ class mkc_hn_tb_memory;
     end
     burst.beats_done++;
     if (port.wlast != (burst.beats_done == cfg.rows_per_line)) begin
-      mkc_hn_tb_error($sformatf("memory W beat %0d of line 0x%0h has WLAST %0d", row, burst.line,
-                                port.wlast));
+      mkc_hn_tb_error(
+          $sformatf("memory W beat %0d of line 0x%0h has WLAST %0d", row, burst.line, port.wlast));
     end
     if (burst.beats_done < cfg.rows_per_line) return;
 
@@ -286,8 +297,14 @@ class mkc_hn_tb_memory;
     burst.line     = longint'(port.araddr) >> OFFSET_W;
     burst.accepted = now;
     burst.due      = now + 1 + mkc_hn_range(cfg.mem_latency_min, cfg.mem_latency_max);
-    void'(check_address("AR", burst.id, longint'(port.araddr), int'(port.arlen),
-                        int'(port.arsize), int'(port.arburst)));
+    void'(check_address(
+        "AR",
+        burst.id,
+        longint'(port.araddr),
+        int'(port.arlen),
+        int'(port.arsize),
+        int'(port.arburst)
+    ));
     line_open[burst.line] = burst.id;
     burst.data   = read_line(burst.line);
     burst.poison = read_poison(burst.line);
@@ -333,7 +350,7 @@ class mkc_hn_tb_memory;
       candidates.push_back(position);
     end
     if (candidates.size() == 0) return -1;
-    return candidates[$urandom_range(candidates.size() - 1)];
+    return candidates[$urandom_range(candidates.size()-1)];
   endfunction
 
   function void drive_b(longint cycle);
@@ -374,6 +391,7 @@ class mkc_hn_tb_memory;
   function void dump_state();
     $display("  memory: %0d AW taking W, %0d writes and %0d reads waiting, %0d lines open",
              aw_open.size(), writes.size(), reads.size(), line_open.size());
-    foreach (line_open[line]) $display("  memory line 0x%0h open for ID 0x%0h", line, line_open[line]);
+    foreach (line_open[line])
+    $display("  memory line 0x%0h open for ID 0x%0h", line, line_open[line]);
   endfunction
 endclass

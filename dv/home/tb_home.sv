@@ -414,7 +414,8 @@ module tb_home
     if (io_txreq_valid || io_txrsp_valid || io_txdat_valid) return 1;
     if (cpu_rxreq_valid != '0 || cpu_rxrsp_valid != '0 || cpu_rxdat_valid != '0) return 1;
     if (cpu_txreq_valid != '0 || cpu_txrsp_valid != '0 || cpu_txdat_valid != '0) return 1;
-    if (mem_awvalid && mem_awready || mem_wvalid && mem_wready || mem_arvalid && mem_arready) return 1;
+    if (mem_awvalid && mem_awready || mem_wvalid && mem_wready || mem_arvalid && mem_arready)
+      return 1;
     if (mem_bvalid && mem_bready || mem_rvalid && mem_rready) return 1;
     return apb_psel && apb_penable && apb_pready && !apb_polling;
   endfunction
@@ -485,8 +486,12 @@ module tb_home
       end
       3: begin
         if (!apb_pready || apb_prdata !== ID_VALUE || apb_pslverr) begin
-          mkc_hn_tb_error($sformatf("APB read of ID in cycle 1: PREADY %0d PRDATA 0x%08h PSLVERR %0d",
-                                    apb_pready, apb_prdata, apb_pslverr));
+          mkc_hn_tb_error($sformatf(
+                          "APB read of ID in cycle 1: PREADY %0d PRDATA 0x%08h PSLVERR %0d",
+                          apb_pready,
+                          apb_prdata,
+                          apb_pslverr
+                          ));
         end
         apb_psel        <= 1'b0;
         apb_penable     <= 1'b0;
@@ -543,13 +548,37 @@ module tb_home
   function automatic void trace_ports();
     mkc_hn_tb_note($sformatf(
                    "io rx %b%b%b%b credit %b%b%b%b tx %b%b%b credit %b%b%b, cpu rx %b %b %b tx %b %b %b, mem aw %b%b w %b%b b %b%b ar %b%b r %b%b",
-                   io_rxreq_rd_valid, io_rxreq_wr_valid, io_rxrsp_valid, io_rxdat_valid,
-                   io_rxreq_rd_credit, io_rxreq_wr_credit, io_rxrsp_credit, io_rxdat_credit,
-                   io_txreq_valid, io_txrsp_valid, io_txdat_valid, io_txreq_credit,
-                   io_txrsp_credit, io_txdat_credit, cpu_rxreq_valid, cpu_rxrsp_valid,
-                   cpu_rxdat_valid, cpu_txreq_valid, cpu_txrsp_valid, cpu_txdat_valid,
-                   mem_awvalid, mem_awready, mem_wvalid, mem_wready, mem_bvalid, mem_bready,
-                   mem_arvalid, mem_arready, mem_rvalid, mem_rready));
+                   io_rxreq_rd_valid,
+                   io_rxreq_wr_valid,
+                   io_rxrsp_valid,
+                   io_rxdat_valid,
+                   io_rxreq_rd_credit,
+                   io_rxreq_wr_credit,
+                   io_rxrsp_credit,
+                   io_rxdat_credit,
+                   io_txreq_valid,
+                   io_txrsp_valid,
+                   io_txdat_valid,
+                   io_txreq_credit,
+                   io_txrsp_credit,
+                   io_txdat_credit,
+                   cpu_rxreq_valid,
+                   cpu_rxrsp_valid,
+                   cpu_rxdat_valid,
+                   cpu_txreq_valid,
+                   cpu_txrsp_valid,
+                   cpu_txdat_valid,
+                   mem_awvalid,
+                   mem_awready,
+                   mem_wvalid,
+                   mem_wready,
+                   mem_bvalid,
+                   mem_bready,
+                   mem_arvalid,
+                   mem_arready,
+                   mem_rvalid,
+                   mem_rready
+                   ));
   endfunction
 
   function automatic void dump_state();
@@ -602,8 +631,10 @@ module tb_home
     apb_read(address, rdata, slverr);
     if (slverr) mkc_hn_tb_error($sformatf("APB read of %s (0x%03h) got PSLVERR", name, address));
     if (rdata !== expected) begin
-      mkc_hn_tb_error($sformatf("APB read of %s (0x%03h) returned 0x%08h, expected 0x%08h", name,
-                                address, rdata, expected));
+      mkc_hn_tb_error(
+          $sformatf(
+          "APB read of %s (0x%03h) returned 0x%08h, expected 0x%08h", name, address, rdata, expected
+          ));
     end
   endtask
 
@@ -676,9 +707,10 @@ module tb_home
     test_done = 1;
     monitor.final_check();
     monitor.summary();
-    $display("SUMMARY: cycles %0d, bridge requests %0d resends %0d commits %0d aborts %0d reads %0d, agent requests %0d, memory AR %0d AW %0d",
-             cycle, bridge.requests, bridge.resends, bridge.commits, bridge.aborts,
-             bridge.reads_done, agent_requests(), memory.ar_count, memory.aw_count);
+    $display(
+        "SUMMARY: cycles %0d, bridge requests %0d resends %0d commits %0d aborts %0d reads %0d, agent requests %0d, memory AR %0d AW %0d",
+        cycle, bridge.requests, bridge.resends, bridge.commits, bridge.aborts, bridge.reads_done,
+        agent_requests(), memory.ar_count, memory.aw_count);
     if (mkc_hn_tb_errors == 0 && monitor.errors() == 0) $display("TEST PASSED %s", cfg.test);
     else if (mkc_hn_tb_errors > 0) begin
       $display("TEST FAILED: %s (%0d errors)", mkc_hn_tb_first_error,

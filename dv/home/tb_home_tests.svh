@@ -1,25 +1,25 @@
 // REGISTERS
-localparam int REG_ID            = 'h000;
-localparam int REG_PARAM0        = 'h004;
-localparam int REG_PARAM1        = 'h008;
-localparam int REG_PARAM2        = 'h00C;
-localparam int REG_INT_STATUS    = 'h010;
-localparam int REG_INT_MASK      = 'h014;
-localparam int REG_INT_CLEAR     = 'h018;
-localparam int REG_LOG_STATUS    = 'h020;
-localparam int REG_LOG_HEAD0     = 'h024;
-localparam int REG_LOG_HEAD1     = 'h028;
-localparam int REG_LOG_HEAD2     = 'h02C;
-localparam int REG_LOG_HEAD3     = 'h030;
-localparam int REG_LOG_POP       = 'h034;
-localparam int REG_LOG_OVERFLOW  = 'h038;
-localparam int REG_COUNTER       = 'h040;
+localparam int REG_ID = 'h000;
+localparam int REG_PARAM0 = 'h004;
+localparam int REG_PARAM1 = 'h008;
+localparam int REG_PARAM2 = 'h00C;
+localparam int REG_INT_STATUS = 'h010;
+localparam int REG_INT_MASK = 'h014;
+localparam int REG_INT_CLEAR = 'h018;
+localparam int REG_LOG_STATUS = 'h020;
+localparam int REG_LOG_HEAD0 = 'h024;
+localparam int REG_LOG_HEAD1 = 'h028;
+localparam int REG_LOG_HEAD2 = 'h02C;
+localparam int REG_LOG_HEAD3 = 'h030;
+localparam int REG_LOG_POP = 'h034;
+localparam int REG_LOG_OVERFLOW = 'h038;
+localparam int REG_COUNTER = 'h040;
 localparam int REG_SNOOP_TIMEOUT = 'h080;
-localparam int REG_MEM_TIMEOUT   = 'h084;
-localparam int REG_REQ_TIMEOUT   = 'h088;
-localparam int EVENT_TYPES       = 12;
-localparam int IRQ_LIMIT         = 16;  // failing memory response to irq
-localparam int WAIT_LIMIT        = 20000;
+localparam int REG_MEM_TIMEOUT = 'h084;
+localparam int REG_REQ_TIMEOUT = 'h088;
+localparam int EVENT_TYPES = 12;
+localparam int IRQ_LIMIT = 16;  // failing memory response to irq
+localparam int WAIT_LIMIT = 20000;
 
 `include "tb_home_tests_flows.svh"
 `include "tb_home_tests_errors.svh"
@@ -116,13 +116,18 @@ endtask
 function automatic void check_first_credits();
   int limit = cfg.first_credit_limit();
   if (bridge.first_credit_delay < 0 || bridge.first_credit_delay > limit) begin
-    mkc_hn_tb_error($sformatf("first I/O credit %0d cycles after cycle 1, limit %0d",
-                              bridge.first_credit_delay, limit));
+    mkc_hn_tb_error(
+        $sformatf(
+        "first I/O credit %0d cycles after cycle 1, limit %0d", bridge.first_credit_delay, limit));
   end
   foreach (agents[port]) begin
     if (agents[port].first_credit_delay < 0 || agents[port].first_credit_delay > limit) begin
-      mkc_hn_tb_error($sformatf("first credit of CPU port %0d %0d cycles after cycle 1, limit %0d",
-                                port, agents[port].first_credit_delay, limit));
+      mkc_hn_tb_error($sformatf(
+                      "first credit of CPU port %0d %0d cycles after cycle 1, limit %0d",
+                      port,
+                      agents[port].first_credit_delay,
+                      limit
+                      ));
     end
   end
 endfunction
@@ -182,8 +187,18 @@ function automatic void expect_state(int port, longint line, mkc_hn_cache_state_
                                      string step);
   mkc_hn_cache_state_e seen = agents[port].state_of(line);
   if (seen != state) begin
-    mkc_hn_tb_error($sformatf("%s: agent %0d holds line 0x%0h in %s, expected %s", step, port,
-                              line, mkc_hn_state_name(seen), mkc_hn_state_name(state)));
+    mkc_hn_tb_error($sformatf(
+                    "%s: agent %0d holds line 0x%0h in %s, expected %s",
+                    step,
+                    port,
+                    line,
+                    mkc_hn_state_name(
+                        seen
+                    ),
+                    mkc_hn_state_name(
+                        state
+                    )
+                    ));
   end
 endfunction
 

@@ -107,8 +107,8 @@ task automatic test_poison();
   wait_io(txn);
   txn = bridge.read_line(line_b, FAB_RD_NOSNOOP);
   wait_io(txn);
-  expect_true(txn.rpoison == 8'h24, $sformatf("poison 0x%02h read back as 0x%02h", 8'h24,
-                                              txn.rpoison));
+  expect_true(txn.rpoison == 8'h24, $sformatf(
+              "poison 0x%02h read back as 0x%02h", 8'h24, txn.rpoison));
 
   read_line_at(0, line_c, CHI_READ_UNIQUE);
   agents[0].store(cycle, line_c);
@@ -207,10 +207,15 @@ task automatic test_regs_access();
   logic [31:0] value;
   bit          slverr;
   expect_read(REG_ID, 32'h4D4B_4801, "ID");
-  expect_read(REG_PARAM0, {4'(NUM_CPU_PORTS), 4'(EVICT_TRACKERS), 8'(IO_WRITE_TAGS),
-                           8'(IO_WRITE_TRACKERS), 8'(HOME_TRACKERS)}, "PARAM0");
-  expect_read(REG_PARAM1, {1'b0, 3'(cfg.slice_id), 4'(NUM_SLICES), 3'b0, 5'(SF_WAYS),
-                           16'(SF_SETS)}, "PARAM1");
+  expect_read(REG_PARAM0, {
+              4'(NUM_CPU_PORTS),
+              4'(EVICT_TRACKERS),
+              8'(IO_WRITE_TAGS),
+              8'(IO_WRITE_TRACKERS),
+              8'(HOME_TRACKERS)
+              }, "PARAM0");
+  expect_read(REG_PARAM1, {1'b0, 3'(cfg.slice_id), 4'(NUM_SLICES), 3'b0, 5'(SF_WAYS), 16'(SF_SETS)},
+              "PARAM1");
   expect_read(REG_PARAM2, {8'd9, 8'd48, 16'(DATA_WIDTH)}, "PARAM2");
   expect_read(REG_INT_MASK, 32'h0000_0F00, "INT_MASK");
   expect_read(REG_SNOOP_TIMEOUT, 32'd64, "SNOOP_TIMEOUT");

@@ -340,8 +340,9 @@ task automatic test_h1_victim_blocked();
     read_line_at(0, ways[way], CHI_READ_SHARED);
   end
   foreach (ways[way]) begin
-    mkc_hn_tb_io_txn txn = bridge.write_line(ways[way], FAB_WR_NOSNOOP, mkc_hn_random_line(), '1,
-                                             0, 0);
+    mkc_hn_tb_io_txn txn = bridge.write_line(
+        ways[way], FAB_WR_NOSNOOP, mkc_hn_random_line(), '1, 0, 0
+    );
     txn.ack_held     = 1;
     txn.force_commit = 1;
     blockers.push_back(txn);
@@ -375,7 +376,9 @@ task automatic test_h5_alloc_rate();
   foreach (agents[port]) begin
     agents[port].stores_on = 0;
     for (int index = 0; index < 2000; index++) begin
-      longint line = pool.make_line(int'($urandom_range(SF_SETS - 1)), longint'(port * 4096 + index + 1));
+      longint line = pool.make_line(
+          int'($urandom_range(SF_SETS - 1)), longint'(port * 4096 + index + 1)
+      );
       void'(agents[port].request(line, CHI_READ_SHARED));
     end
   end
@@ -386,7 +389,6 @@ task automatic test_h5_alloc_rate();
   end
   rate = real'(returned) / real'(WINDOW);
   $display("RESULT alloc_requests_per_cycle=%0.3f", rate);
-  expect_true(rate >= 0.95, $sformatf("allocating misses enter at %0.3f per cycle, not one",
-                                      rate));
+  expect_true(rate >= 0.95, $sformatf("allocating misses enter at %0.3f per cycle, not one", rate));
   foreach (agents[port]) agents[port].directed.delete();
 endtask

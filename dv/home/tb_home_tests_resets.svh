@@ -34,7 +34,7 @@ endtask
 task automatic test_reset_main_mid();
   for (int round = 0; round < 2; round++) begin
     wait_cycles(mkc_hn_range(300, 900));
-    expect_true(!models_idle(), "the main reset came with no traffic open");
+    expect_true(!models_done(), "the main reset came after the traffic had ended");
     first_read_armed = 1;
     main_reset(mkc_hn_range(2, 6));
     wait_cycles(4);
@@ -61,9 +61,11 @@ task automatic test_reset_link_mid();
     txn = agents[port].request(known_line(34, round), CHI_READ_SHARED, link_release_cycle_one);
     wait_chi(port, txn);
     agents[port].traffic_on = 1;
-    expect_true(txn.request_cycle == link_release_cycle_one,
-                $sformatf("CPU request in cycle %0d, cycle 1 after the link reset is %0d",
-                          txn.request_cycle, link_release_cycle_one));
+    expect_true(txn.request_cycle == link_release_cycle_one, $sformatf(
+                "CPU request in cycle %0d, cycle 1 after the link reset is %0d",
+                txn.request_cycle,
+                link_release_cycle_one
+                ));
     expect_true(txn.request_cycle >= 0, "no CPU request after the link reset");
   end
   wait_done();
@@ -77,10 +79,11 @@ task automatic test_reset_link_idle();
     link_reset(1 + round * 3);
     txn = bridge.write_line(line, FAB_WR_FULL, mkc_hn_random_line(), '1);
     wait_cycles(cfg.link_reset_credit_max + 2);
-    expect_true(bridge.first_credit_delay >= 0 &&
-                bridge.first_credit_delay <= cfg.link_reset_credit_max,
-                $sformatf("first I/O credit %0d cycles after cycle 1 of an idle link reset",
-                          bridge.first_credit_delay));
+    expect_true(
+        bridge.first_credit_delay >= 0 && bridge.first_credit_delay <= cfg.link_reset_credit_max,
+        $sformatf(
+        "first I/O credit %0d cycles after cycle 1 of an idle link reset", bridge.first_credit_delay
+        ));
     wait_io(txn);
   end
 endtask
