@@ -374,10 +374,18 @@ class mkc_hn_tb_agent;
       mkc_hn_tb_error($sformatf("%s: completion with status 3", txn.describe(port)));
     case (txn.opcode)
       CHI_WRITE_BACK, CHI_EVICT: begin
+        if (!txn.awaiting && !txn.granted) begin
+          mkc_hn_tb_error($sformatf(
+                          "%s: completion while not waiting for an answer", txn.describe(port)));
+          return;
+        end
         if (txn.opcode == CHI_WRITE_BACK && txn.granted && txn.rows_sent < cfg.rows_per_line) begin
           mkc_hn_tb_error($sformatf("%s: completion before its data", txn.describe(port)));
         end
-        if (!txn.granted && (txn.awaiting || txn.refused) && !txn.refused) begin
+
+        // Without a grant the home took the agent for a non-holder, which it may only do
+        // after a snoop has taken the dirty line.
+        if (!txn.granted) begin
           non_holder_answers++;
           if (txn.opcode == CHI_WRITE_BACK && !entry.snooped_out) begin
             mkc_hn_tb_error($sformatf(
@@ -387,10 +395,6 @@ class mkc_hn_tb_agent;
                             )
                             ));
           end
-        end
-        if (!txn.awaiting && !txn.granted) begin
-          mkc_hn_tb_error($sformatf(
-                          "%s: completion while not waiting for an answer", txn.describe(port)));
         end
         txn.finished = 1;
         txns.delete(tag);
@@ -509,7 +513,10 @@ class mkc_hn_tb_agent;
     plan_response(next);
     plan_data(next);
     plan_request(next);
-    if (stores_on && traffic_on) plan_store(now);
+    if (stores_on && traffic_on) begin
+      plan_store(now);
+      plan_load();
+    end
     for (int channel = 0; channel < 3; channel++)
     credit_out[channel] = home_credit[channel].next_wire(next);
   endfunction
@@ -694,6 +701,20 @@ class mkc_hn_tb_agent;
     end
     if (candidates.size() == 0) return;
     store(now, candidates[$urandom_range(candidates.size()-1)]);
+  endfunction
+
+  // A hit on a held line must see the line's latest value.
+  function void plan_load();
+    longint candidates[$];
+    if (!mkc_hn_percent(cfg.agent_load_percent)) return;
+    foreach (cache[line]) begin
+      if (cache[line].pending_tag < 0 && cache[line].state != CACHE_I) candidates.push_back(line);
+    end
+    if (candidates.size() == 0) return;
+    begin
+      longint line = candidates[$urandom_range(candidates.size()-1)];
+      monitor.agent_load(port, line, cache[line].data);
+    end
   endfunction
 
   function void store(longint now, longint line);

@@ -54,6 +54,7 @@ class mkc_hn_tb_config;
   int agent_unique_percent  = 35;   // ReadUnique rather than ReadShared on a miss
   int agent_clean_percent   = 60;   // CleanUnique rather than ReadUnique on an upgrade
   int agent_poison_percent  = 3;    // stores that poison a chunk
+  int agent_load_percent    = 30;   // chance per cycle of a hit on a held line
   int agent_credits[3]      = '{8, 8, 8};  // request, response, data credits handed to the home
   int agent_credit_delay_max = 2;
   int snoop_delay_min       = 0;
@@ -136,6 +137,7 @@ class mkc_hn_tb_config;
     void'($value$plusargs("agent_unique=%d", agent_unique_percent));
     void'($value$plusargs("agent_clean=%d", agent_clean_percent));
     void'($value$plusargs("agent_poison=%d", agent_poison_percent));
+    void'($value$plusargs("agent_load=%d", agent_load_percent));
     if ($value$plusargs("agent_credits=%d", value)) begin
       for (int channel = 0; channel < 3; channel++) agent_credits[channel] = value;
     end

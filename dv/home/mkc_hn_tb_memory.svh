@@ -47,7 +47,6 @@ class mkc_hn_tb_memory;
   int              forced_bresp[longint][$];
   mkc_hn_poison_t  forced_ruser[longint][$];
   int              injected_b[$];       // B responses for IDs with no write outstanding
-  bit              in_reset_q = 1;
 
   // statistics
   int              ar_count;
@@ -177,12 +176,9 @@ class mkc_hn_tb_memory;
   // CYCLE
   function void step(longint now, mkc_hn_mem_wires_t port, bit in_reset);
     if (in_reset) begin
-      if (!in_reset_q) reset();
-      in_reset_q = 1;
       reset();
       return;
     end
-    in_reset_q = 0;
 
     if (port.awvalid && awready) accept_aw(now, port);
     if (port.wvalid && wready) accept_w(now, port);

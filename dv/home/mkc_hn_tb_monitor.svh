@@ -169,6 +169,10 @@ class mkc_hn_tb_monitor;
     ref_model.coherence.agent_store(port, line, data, '1);
   endfunction
 
+  function void agent_load(int port, longint line, mkc_hn_line_t data);
+    ref_model.coherence.agent_load(port, line, data);
+  endfunction
+
   // MEMORY PORT
   function void memory_requests(mkc_hn_mem_wires_t mem);
     if (mem.arvalid && mem.arready) begin

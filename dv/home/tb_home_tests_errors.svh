@@ -199,6 +199,19 @@ task automatic test_h4_timeouts();
     read_line_at(0, line_c, CHI_READ_SHARED);
   end
   clear_interrupts();
+
+  // missing write data: only logged, the write goes on once its data arrives
+  set_timeouts(1, 1, 1);
+  bridge.data_held = 1;
+  monitor.ref_model.expect_events(EV_REQ_TIMEOUT, 1);
+  io_txn = bridge.write_line(line_a, FAB_WR_FULL, mkc_hn_random_line(), '1);
+  while (!io_txn.granted && !test_done) @(posedge clk);
+  wait_cycles(bound);
+  expect_true(irq, "irq low after missing write data");
+  expect_true(!irq_fatal, "missing write data raised irq_fatal");
+  bridge.data_held = 0;
+  wait_io(io_txn);
+  clear_interrupts();
   set_timeouts(64, 64, 256);
 endtask
 
