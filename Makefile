@@ -14,18 +14,30 @@ FORMAT_CHECK ?= 1
 all: lint test elab
 
 # LINT
-# Verilator -Wall and slang on every shipped configuration; one PASS or FAIL line each.
+# Verilator -Wall and slang on every shipped configuration of each block; one PASS or FAIL line each.
+# A block is its top, its file list and its configurations in dv/configs.list.
+BLOCKS       := iocu home
+TOP_iocu     := mkc_iocu
+RTL_F_iocu   := rtl/mkc_iocu.f
+CONFIGS_iocu := $(CONFIGS)
+TOP_home     := mkc_home
+RTL_F_home   := rtl/mkc_home.f
+CONFIGS_home := home_default home_small home_large home_mixed home_minpool home_oneway
+BLOCK_CONFIGS := $(foreach block,$(BLOCKS),$(addprefix $(block):,$(CONFIGS_$(block))))
+
 lint:
 	@mkdir -p $(BUILD)/lint
-	@status=0; for config in $(CONFIGS); do \
+	@status=0; for pair in $(BLOCK_CONFIGS); do \
+	  block=$${pair%%:*}; config=$${pair#*:}; \
+	  case $$block in iocu) top=$(TOP_iocu); list=$(RTL_F_iocu) ;; home) top=$(TOP_home); list=$(RTL_F_home) ;; esac; \
 	  params="$$(awk -v c=$$config '$$1 == c { $$1 = ""; print }' dv/configs.list)"; \
-	  if verilator --lint-only -Wall $(WAIVERS) --top-module $(TOP) $$params -f $(RTL_F) \
+	  if verilator --lint-only -Wall $(WAIVERS) --top-module $$top $$params -f $$list \
 	      > $(BUILD)/lint/verilator.$$config.log 2>&1; then \
 	    echo "PASS lint_verilator_$$config"; \
 	  else \
 	    echo "FAIL lint_verilator_$$config"; grep -E '%(Warning|Error)' $(BUILD)/lint/verilator.$$config.log | head -20; status=1; \
 	  fi; \
-	  if slang --quiet --top $(TOP) $$params -f $(RTL_F) > $(BUILD)/lint/slang.$$config.log 2>&1; then \
+	  if slang --quiet --top $$top $$params -f $$list > $(BUILD)/lint/slang.$$config.log 2>&1; then \
 	    echo "PASS lint_slang_$$config"; \
 	  else \
 	    echo "FAIL lint_slang_$$config"; grep -E '(warning|error)' $(BUILD)/lint/slang.$$config.log | head -20; status=1; \
@@ -64,17 +76,19 @@ coverage:
 # ELAB
 # Yosys reads the whole design through slang; check fails on loops, undriven or
 # multiply driven nets, and no latch cell may remain after proc.
-ELAB_CHECK := hierarchy -check -top $(TOP); proc; opt_clean; check -assert; \
+ELAB_CHECK := proc; opt_clean; check -assert; \
 	select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr
 # Per-tracker loops at 128 entries unroll past the reader's default limit of 4000.
 ELAB_READ  := --unroll-limit 100000
 
 elab:
 	@mkdir -p $(BUILD)/elab
-	@status=0; for config in $(CONFIGS); do \
+	@status=0; for pair in $(BLOCK_CONFIGS); do \
+	  block=$${pair%%:*}; config=$${pair#*:}; \
+	  case $$block in iocu) top=$(TOP_iocu); list=$(RTL_F_iocu) ;; home) top=$(TOP_home); list=$(RTL_F_home) ;; esac; \
 	  params="$$(awk -v c=$$config '$$1 == c { $$1 = ""; print }' dv/configs.list)"; \
 	  if TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$$config.log \
-	      -p "read_slang $(ELAB_READ) --top $(TOP) $$params -f $(RTL_F); $(ELAB_CHECK)" > /dev/null 2>&1; then \
+	      -p "read_slang $(ELAB_READ) --top $$top $$params -f $$list; hierarchy -check -top $$top; $(ELAB_CHECK)" > /dev/null 2>&1; then \
 	    echo "PASS elab_$$config"; \
 	  else \
 	    echo "FAIL elab_$$config"; grep -iE '(warning|error|assert)' $(BUILD)/elab/$$config.log | head -20; status=1; \
