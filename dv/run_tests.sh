@@ -50,14 +50,14 @@ done < "$root/dv/tests.list"
 weight() {
   local bench=${1%|*} config=${1#*|} value
   case $config in
-    large) value=4 ;;
-    default) value=3 ;;
+    large | home_large) value=4 ;;
+    default | home_default) value=3 ;;
     mixed) value=2 ;;
     small) value=1 ;;
     *) value=0 ;;
   esac
   case $bench in
-    top) value=$((value + 20)) ;;
+    top | home) value=$((value + 20)) ;;
     order_engine) value=$((value + 10)) ;;
   esac
   echo "$value"
@@ -111,7 +111,7 @@ runtime_pid=$!
 # splits a model's C++ into as many files as it has build jobs, so the large
 # models get more.
 fast_optimization() {
-  if [[ $1 == top ]]; then
+  if [[ $1 == top || $1 == home ]]; then
     echo -O0
   else
     echo -O1
@@ -119,7 +119,7 @@ fast_optimization() {
 }
 
 build_jobs() {
-  if [[ $1 == top ]]; then
+  if [[ $1 == top || $1 == home ]]; then
     echo 4
   else
     echo 2
