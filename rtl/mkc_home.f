@@ -6,8 +6,13 @@ rtl/common/mkc_skid_buffer.sv
 rtl/common/mkc_find_first.sv
 rtl/common/mkc_rr_arbiter.sv
 rtl/common/mkc_ram_1r1w.sv
+rtl/common/mkc_ram_1rw.sv
 rtl/home/mkc_home_pkg.sv
 rtl/home/mkc_hn_ingress.sv
+rtl/home/mkc_hn_hazard_cam.sv
+rtl/home/mkc_hn_sf_queue.sv
+rtl/home/mkc_hn_sf_bank.sv
+rtl/home/mkc_hn_sf_compare.sv
 rtl/home/mkc_hn_pipeline.sv
 rtl/home/mkc_hn_tracker.sv
 rtl/home/mkc_hn_snoop.sv

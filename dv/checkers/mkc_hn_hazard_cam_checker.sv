@@ -1,0 +1,153 @@
+// Checker for the hazard CAM: one tail and one holder per line, and the victim and hold rules.
+module mkc_hn_hazard_cam_checker
+  import mkc_fabric_pkg::*;
+  import mkc_home_pkg::*;
+#(
+  parameter int unsigned NUM_TRACKERS = 132,
+  parameter int unsigned SF_SETS      = 1024,
+  parameter int unsigned FLAT_W       = 8,
+  // the CAM's entry layout, which must match mkc_hn_hazard_cam
+  parameter type cam_entry_t = struct packed {
+    logic         busy;
+    logic         waiting;
+    logic         pending;
+    logic         requeue;
+    logic         parked;
+    logic         tail;
+    logic [FLAT_W-1:0] pred;
+    logic         record;
+    logic         hold;
+    mkc_hn_way_t  way;
+    mkc_hn_op_e   op;
+    mkc_hn_port_t port;
+  }
+) (
+  input logic                    clk,
+  input logic                    rst_n,
+  input logic [NUM_TRACKERS-1:0] tail_match,
+  input logic [NUM_TRACKERS-1:0] unlink_onehot,
+  input logic [NUM_TRACKERS-1:0] free,
+  input logic                    h_write,
+  input logic                    n_waiting,
+  input logic [FLAT_W-1:0]       h_flat,
+  input mkc_line_addr_t          h_line,
+  input logic                    write_valid,
+  input logic [FLAT_W-1:0]       write_flat,
+  input logic                    d_fire,
+  input logic                    d_give_up,
+  input logic                    d_hold,
+  input mkc_hn_way_t             d_way,
+  input mkc_line_addr_t          d_line,
+  input logic                    d_evict,
+  input mkc_line_addr_t          d_evict_line,
+  input cam_entry_t              entry_q [NUM_TRACKERS],
+  input mkc_line_addr_t          line_q [NUM_TRACKERS]
+);
+
+  localparam int unsigned SET_BITS = $clog2(SF_SETS);
+
+  logic [NUM_TRACKERS-1:0] busy;
+  logic [NUM_TRACKERS-1:0] waiting;
+  logic [NUM_TRACKERS-1:0] requeue;
+  logic [NUM_TRACKERS-1:0] hold;
+  mkc_hn_way_t             way [NUM_TRACKERS];
+
+  for (genvar e = 0; e < NUM_TRACKERS; e++) begin : g_entry
+    assign busy[e]    = entry_q[e].busy;
+    assign waiting[e] = entry_q[e].waiting;
+    assign requeue[e] = entry_q[e].requeue;
+    assign hold[e]    = entry_q[e].hold;
+    assign way[e]     = entry_q[e].way;
+  end
+
+  logic second_holder;
+  logic victim_busy;
+  logic hold_taken;
+
+  always_comb begin
+    second_holder = 1'b0;
+    victim_busy   = 1'b0;
+    hold_taken    = 1'b0;
+    for (int unsigned e = 0; e < NUM_TRACKERS; e++) begin
+      if (busy[e] && !free[e] && !waiting[e] && !requeue[e] && FLAT_W'(e) != h_flat
+          && line_q[e] == h_line) begin
+        second_holder = 1'b1;
+      end
+      if (busy[e] && !free[e] && line_q[e] == d_evict_line) begin
+        victim_busy = 1'b1;
+      end
+      if (busy[e] && hold[e] && way[e] == d_way
+          && line_q[e][SET_BITS-1:0] == d_line[SET_BITS-1:0]) begin
+        hold_taken = 1'b1;
+      end
+    end
+  end
+
+  property p_one_tail;
+    @(posedge clk) disable iff (!rst_n) h_write |-> $countones(
+        tail_match
+    ) <= 1;
+  endproperty
+  assert property (p_one_tail)
+  else $error("two tails on one line");
+
+  property p_one_waiting_free;
+    @(posedge clk) disable iff (!rst_n) $countones(
+        unlink_onehot
+    ) <= 1;
+  endproperty
+  assert property (p_one_waiting_free)
+  else $error("trackers freed two waiting entries in one cycle");
+
+  property p_single_holder;
+    @(posedge clk) disable iff (!rst_n) h_write && !n_waiting |-> !second_holder;
+  endproperty
+  assert property (p_single_holder)
+  else $error("a second transaction holds a line");
+
+  property p_victim_has_no_transaction;
+    @(posedge clk) disable iff (!rst_n) d_evict |-> !victim_busy;
+  endproperty
+  assert property (p_victim_has_no_transaction)
+  else $error("victim line has a transaction");
+
+  property p_hold_unique;
+    @(posedge clk) disable iff (!rst_n) d_fire && d_hold && !d_give_up |-> !hold_taken;
+  endproperty
+  assert property (p_hold_unique)
+  else $error("way held by two trackers");
+
+  property p_write_from_busy;
+    @(posedge clk) disable iff (!rst_n) write_valid |-> busy[write_flat];
+  endproperty
+  assert property (p_write_from_busy)
+  else $error("filter update from a tracker with no transaction");
+
+endmodule
+
+bind mkc_hn_hazard_cam mkc_hn_hazard_cam_checker #(
+  .NUM_TRACKERS (NUM_TRACKERS),
+  .SF_SETS      (SF_SETS),
+  .FLAT_W       (FLAT_W)
+) u_checker (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .tail_match    (tail_match),
+  .unlink_onehot (unlink_onehot),
+  .free          (free),
+  .h_write       (h_write),
+  .n_waiting     (n_waiting),
+  .h_flat        (h_flat),
+  .h_line        (h_line),
+  .write_valid   (write_valid),
+  .write_flat    (write_flat),
+  .d_fire        (d_fire),
+  .d_give_up     (d_give_up),
+  .d_hold        (d_hold),
+  .d_way         (d_way),
+  .d_line        (d_line),
+  .d_evict       (d_evict),
+  .d_evict_line  (d_evict_line),
+  .entry_q       (entry_q),
+  .line_q        (line_q)
+);

@@ -1,0 +1,455 @@
+// Line, wait chain, way record and hold of every tracker, with the release pick.
+module mkc_hn_hazard_cam
+  import mkc_fabric_pkg::*;
+  import mkc_home_pkg::*;
+#(
+  parameter int unsigned HOME_TRACKERS     = 64,
+  parameter int unsigned IO_WRITE_TRACKERS = 64,
+  parameter int unsigned EVICT_TRACKERS    = 4,
+  parameter int unsigned SF_SETS           = 1024,
+  parameter int unsigned SF_WAYS           = 8,
+  localparam int unsigned NUM_TRACKERS     = HOME_TRACKERS + IO_WRITE_TRACKERS + EVICT_TRACKERS,
+  localparam int unsigned FLAT_W           = $clog2(NUM_TRACKERS),
+  localparam int unsigned SET_BITS         = $clog2(SF_SETS)
+) (
+  input  logic                    clk,
+  input  logic                    rst_n,
+
+  // HAZARD STAGE
+  input  logic                    h_live,          // the hazard item moves on and is not freed
+  input  logic                    h_compare,       // a new request, or one sent behind its waiter
+  input  logic                    h_new,
+  input  logic [FLAT_W-1:0]       h_flat,
+  input  mkc_line_addr_t          h_line,
+  input  mkc_hn_op_e              h_op,
+  input  mkc_hn_port_t            h_port,
+  output logic                    h_wait,          // joins the tail of the line's chain
+
+  // COMPARE STAGE
+  input  logic                    c_capture,       // correct stage item moves to compare
+  input  logic [SET_BITS-1:0]     c_set,
+  output logic [SF_WAYS-1:0]      m_hold_mask,     // ways of the compare item's set
+  output logic [SF_WAYS-1:0]      m_record_mask,
+  input  logic                    m_capture,       // compare stage item moves to decide
+  input  logic                    m_valid,
+  input  mkc_line_addr_t          m_line,
+
+  // DECIDE STAGE
+  input  logic                    d_fire,
+  input  logic [FLAT_W-1:0]       d_flat,
+  input  logic                    d_give_up,
+  input  logic                    d_record,        // the line occupies d_way
+  input  logic                    d_hold,          // the tracker will write d_way
+  input  mkc_hn_way_t             d_way,
+  input  logic                    d_evict,         // an eviction tracker takes the victim line
+  input  logic [FLAT_W-1:0]       d_evict_flat,
+  input  mkc_line_addr_t          d_evict_line,
+  input  mkc_line_addr_t          d_line,
+
+  // TRACKERS
+  input  logic [NUM_TRACKERS-1:0] free,
+  input  logic                    write_valid,     // filter update taken
+  input  logic [FLAT_W-1:0]       write_flat,
+  input  logic                    write_freeing,   // the way is written invalid
+
+  // RELEASE PICK
+  input  logic                    pick_enable,
+  output logic                    pick_valid,
+  output logic [FLAT_W-1:0]       pick_flat,
+  output mkc_hn_tracker_t         pick_id,
+  output mkc_hn_op_e              pick_op,
+  output mkc_hn_port_t            pick_port,
+  output mkc_line_addr_t          pick_line,
+  output logic                    pick_requeue,    // must find the chain's tail again
+
+  // STATE
+  output logic [NUM_TRACKERS-1:0] busy_q,
+  output mkc_line_addr_t          line_q [NUM_TRACKERS]
+);
+
+  localparam int unsigned N = NUM_TRACKERS;
+
+  typedef logic [FLAT_W-1:0] flat_t;
+
+  // A busy entry either waits behind pred (waiting), or holds its line. A holder is in the
+  // pipeline, has had its lookup, is pending re-entry, or is parked after it gave up with no
+  // waiter behind it. A requeued entry gave its line away and waits to find the tail again.
+  typedef struct packed {
+    logic        busy;
+    logic        waiting;
+    logic        pending;
+    logic        requeue;
+    logic        parked;
+    logic        tail;
+    flat_t       pred;
+    logic        record;   // the line occupies way, or a waiter's copy of it
+    logic        hold;     // the tracker will write way
+    mkc_hn_way_t way;
+    mkc_hn_op_e  op;
+    mkc_hn_port_t port;
+  } cam_entry_t;
+
+  cam_entry_t                entry_q [N];
+  cam_entry_t                entry_d [N];
+  mkc_line_addr_t            line_d [N];
+  logic [N-1:0]              set_match_q;     // entries of the compare item's set
+  logic [N-1:0]              same_line_q;     // entries on the decide item's line
+  mkc_hn_tracker_t           id_of [N];
+
+  // HAZARD MATCH
+  logic [N-1:0]              tail_match;
+  logic                      tail_hit;
+  flat_t                     tail_flat;
+  logic                      tail_freeing;
+  logic                      tail_unlinked;
+  logic                      tail_record;
+  mkc_hn_way_t               tail_way;
+  logic                      victim_match;
+  logic                      decide_match;
+  logic                      h_write;
+  logic                      n_waiting;
+  flat_t                     n_pred;
+  logic                      n_record;
+  mkc_hn_way_t               n_way;
+
+  // WAITING FREE
+  logic [N-1:0]              unlink_onehot;
+  logic                      unlink_valid;
+  flat_t                     unlink_flat;
+  flat_t                     unlink_pred;
+  logic                      unlink_tail;
+  logic                      unlink_pred_freeing;
+
+  // CHAIN EVENTS
+  logic [N-1:0]              pred_freeing;
+  logic [N-1:0]              successor_of_unlink;
+  logic [N-1:0]              successor_of_decide;
+  logic [N-1:0]              released;
+  logic                      decide_has_successor;
+  logic                      any_free;
+  logic [N-1:0]              pick_candidates;
+  logic [N-1:0]              pick_onehot;
+  logic                      pick_found;
+  logic [N-1:0]              give_up_released;
+
+  for (genvar e = 0; e < N; e++) begin : g_id
+    if (e < HOME_TRACKERS) begin : g_home
+      assign id_of[e] = '{kind: HN_KIND_HOME, index: mkc_hn_index_t'(e)};
+    end else if (e < HOME_TRACKERS + IO_WRITE_TRACKERS) begin : g_io_write
+      assign id_of[e] = '{kind: HN_KIND_IO_WRITE, index: mkc_hn_index_t'(e - HOME_TRACKERS)};
+    end else begin : g_evict
+      assign id_of[e] = '{
+              kind: HN_KIND_EVICT,
+              index: mkc_hn_index_t'(e - HOME_TRACKERS - IO_WRITE_TRACKERS)
+          };
+    end
+  end
+
+  for (genvar e = 0; e < N; e++) begin : g_state
+    assign busy_q[e] = entry_q[e].busy;
+  end
+
+  assign any_free = |free;
+
+  // WAITING FREE
+  // The trackers free at most one waiting entry per cycle, so a single unlink suffices.
+  always_comb begin
+    unlink_flat  = '0;
+    unlink_pred  = '0;
+    unlink_tail  = 1'b0;
+    for (int unsigned e = 0; e < N; e++) begin
+      unlink_onehot[e] = free[e] & entry_q[e].busy & entry_q[e].waiting;
+      if (unlink_onehot[e]) begin
+        unlink_flat |= flat_t'(e);
+        unlink_pred |= entry_q[e].pred;
+        unlink_tail |= entry_q[e].tail;
+      end
+    end
+  end
+
+  assign unlink_valid        = |unlink_onehot;
+  assign unlink_pred_freeing = free[unlink_pred];
+
+  // HAZARD MATCH
+  // Only a tail matches, so a line has one tail and a new request exactly one predecessor.
+  always_comb begin
+    tail_flat   = '0;
+    tail_record = 1'b0;
+    tail_way    = '0;
+    for (int unsigned e = 0; e < N; e++) begin
+      tail_match[e] = entry_q[e].busy & entry_q[e].tail & (line_q[e] == h_line);
+      if (tail_match[e]) begin
+        tail_flat |= flat_t'(e);
+        tail_record |= entry_q[e].record;
+        tail_way |= entry_q[e].way;
+      end
+    end
+  end
+
+  assign tail_hit      = |tail_match;
+  assign tail_freeing  = |(tail_match & free);
+  assign tail_unlinked = |(tail_match & unlink_onehot);
+
+  // The eviction entry of this cycle's decide counts as written, and a join behind the decide
+  // item's line copies the record that decide sets now.
+  assign victim_match = d_evict & (h_line == d_evict_line);
+  assign decide_match = d_fire & ~d_give_up & (h_line == d_line);
+  assign h_write      = h_live & h_compare;
+
+  always_comb begin
+    n_waiting = 1'b0;
+    n_pred    = '0;
+    n_record  = tail_record;
+    n_way     = tail_way;
+    if (victim_match) begin
+      n_waiting = 1'b1;
+      n_pred    = d_evict_flat;
+      n_record  = 1'b1;
+      n_way     = d_way;
+    end else if (tail_hit && !tail_freeing) begin
+      n_waiting = 1'b1;
+      n_pred    = tail_flat;
+    end else if (tail_hit && tail_unlinked && !unlink_pred_freeing) begin
+      n_waiting = 1'b1;
+      n_pred    = unlink_pred;
+    end else if (!tail_hit) begin
+      n_record = 1'b0;
+    end
+    if (decide_match && d_record) begin
+      n_record = 1'b1;
+      n_way    = d_way;
+    end
+  end
+
+  assign h_wait = h_compare & n_waiting;
+
+  // RELEASES
+  // A waiter goes when its predecessor frees. Behind an unlinked waiter, it goes only when
+  // that waiter's own predecessor frees in the same cycle.
+  always_comb begin
+    for (int unsigned e = 0; e < N; e++) begin
+      pred_freeing[e] = free[entry_q[e].pred];
+      successor_of_unlink[e] = unlink_valid & entry_q[e].busy & entry_q[e].waiting & ~free[e]
+                             & (entry_q[e].pred == unlink_flat);
+      successor_of_decide[e] = entry_q[e].busy & entry_q[e].waiting & ~free[e]
+                             & (successor_of_unlink[e] ? (unlink_pred == d_flat)
+                                                       : (entry_q[e].pred == d_flat));
+      released[e] = entry_q[e].busy & entry_q[e].waiting & ~free[e]
+                  & (successor_of_unlink[e] ? unlink_pred_freeing : pred_freeing[e]);
+    end
+  end
+
+  assign decide_has_successor = |successor_of_decide;
+  assign give_up_released     = {N{d_fire & d_give_up}} & successor_of_decide;
+
+  // RELEASE PICK
+  // The enable gates the result, not the request vector, to keep it off the pick's path. An
+  // entry picked as it frees is dropped in the hazard stage.
+  for (genvar e = 0; e < N; e++) begin : g_pending
+    assign pick_candidates[e] = entry_q[e].busy & entry_q[e].pending;
+  end
+
+  mkc_find_first #(
+    .N(N)
+  ) u_pick (
+    .req_i    (pick_candidates),
+    .valid_o  (pick_found),
+    .onehot_o (pick_onehot),
+    .index_o  (pick_flat)
+  );
+
+  assign pick_valid = pick_found & pick_enable;
+
+  always_comb begin
+    pick_id      = '0;
+    pick_op      = mkc_hn_op_e'('0);
+    pick_port    = '0;
+    pick_line    = '0;
+    pick_requeue = 1'b0;
+    for (int unsigned e = 0; e < N; e++) begin
+      if (pick_onehot[e]) begin
+        pick_id |= id_of[e];
+        pick_op = mkc_hn_op_e'(pick_op | entry_q[e].op);
+        pick_port |= entry_q[e].port;
+        pick_line |= line_q[e];
+        pick_requeue |= entry_q[e].requeue;
+      end
+    end
+  end
+
+  // NEXT STATE
+  always_comb begin
+    for (int unsigned e = 0; e < N; e++) begin
+      logic self_decide;
+      logic self_write;
+      logic self_h;
+      logic evict_create;
+
+      entry_d[e]   = entry_q[e];
+      line_d[e]    = line_q[e];
+      self_h       = h_write && h_flat == flat_t'(e);
+      self_decide  = d_fire && d_flat == flat_t'(e);
+      self_write   = write_valid && write_flat == flat_t'(e);
+      evict_create = d_evict && d_evict_flat == flat_t'(e);
+
+      // chain
+      if (tail_match[e] && h_write && !tail_freeing) begin
+        entry_d[e].tail = 1'b0;
+      end
+      if (unlink_tail && unlink_pred == flat_t'(e)) begin
+        entry_d[e].tail = !(h_write && tail_unlinked);
+      end
+      if (successor_of_unlink[e]) begin
+        entry_d[e].pred = unlink_pred;
+      end
+      if (released[e] || give_up_released[e]) begin
+        entry_d[e].waiting = 1'b0;
+        entry_d[e].pending = 1'b1;
+      end
+
+      // parked holders try again once anything could have made a way qualify
+      if (entry_q[e].parked && (any_free || write_valid || !entry_q[e].tail)) begin
+        entry_d[e].parked  = 1'b0;
+        entry_d[e].pending = 1'b1;
+      end
+      if (pick_valid && pick_onehot[e]) begin
+        entry_d[e].pending = 1'b0;
+      end
+
+      // way record
+      if (d_fire && d_record && same_line_q[e] && !self_decide) begin
+        entry_d[e].record = 1'b1;
+        entry_d[e].way    = d_way;
+      end
+      if (self_write) begin
+        entry_d[e].hold = 1'b0;
+        if (write_freeing) begin
+          entry_d[e].record = 1'b0;
+        end
+      end
+
+      // decide
+      if (self_decide) begin
+        entry_d[e].record = d_record & ~d_give_up;
+        entry_d[e].hold   = d_hold & ~d_give_up;
+        entry_d[e].way    = d_way;
+        if (d_give_up) begin
+          entry_d[e].requeue = decide_has_successor;
+          entry_d[e].pending = decide_has_successor;
+          entry_d[e].parked  = !decide_has_successor;
+        end
+      end
+      if (evict_create) begin
+        entry_d[e] = '{
+            busy: 1'b1,
+            waiting: 1'b0,
+            pending: 1'b0,
+            requeue: 1'b0,
+            parked: 1'b0,
+            tail: !victim_match || !h_write,
+            pred: '0,
+            record: 1'b1,
+            hold: 1'b0,
+            way: d_way,
+            op: HN_OP_BACK_INVALIDATE,
+            port: NO_PORT
+        };
+        line_d[e] = d_evict_line;
+      end
+
+      // hazard stage write of a new or requeued request
+      if (self_h) begin
+        entry_d[e].busy    = 1'b1;
+        entry_d[e].waiting = n_waiting;
+        entry_d[e].pending = 1'b0;
+        entry_d[e].requeue = 1'b0;
+        entry_d[e].parked  = 1'b0;
+        entry_d[e].tail    = 1'b1;
+        entry_d[e].pred    = n_pred;
+        entry_d[e].record  = n_record;
+        entry_d[e].way     = n_way;
+        entry_d[e].hold    = 1'b0;
+        if (h_new) begin
+          entry_d[e].op   = h_op;
+          entry_d[e].port = h_port;
+          line_d[e]       = h_line;
+        end
+      end
+
+      if (free[e]) begin
+        entry_d[e].busy    = 1'b0;
+        entry_d[e].waiting = 1'b0;
+        entry_d[e].pending = 1'b0;
+        entry_d[e].requeue = 1'b0;
+        entry_d[e].parked  = 1'b0;
+        entry_d[e].tail    = 1'b0;
+        entry_d[e].record  = 1'b0;
+        entry_d[e].hold    = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned e = 0; e < N; e++) begin
+        entry_q[e] <= '0;
+      end
+    end else begin
+      for (int unsigned e = 0; e < N; e++) begin
+        entry_q[e] <= entry_d[e];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned e = 0; e < N; e++) begin
+      line_q[e] <= line_d[e];
+    end
+  end
+
+  // WAY MASKS
+  // Set matches are taken as the item leaves the correct stage, counting a request written in
+  // the same cycle. An entry allocated later cannot set a record or hold before this item has
+  // decided.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_match_q <= '0;
+    end else if (c_capture) begin
+      for (int unsigned e = 0; e < N; e++) begin
+        set_match_q[e] <= entry_q[e].busy & (line_q[e][SET_BITS-1:0] == c_set);
+        if (h_write && h_flat == flat_t'(e)) begin
+          set_match_q[e] <= (h_line[SET_BITS-1:0] == c_set);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    m_hold_mask   = '0;
+    m_record_mask = '0;
+    for (int unsigned e = 0; e < N; e++) begin
+      for (int unsigned w = 0; w < SF_WAYS; w++) begin
+        if (set_match_q[e] && entry_q[e].way == mkc_hn_way_t'(w)) begin
+          m_hold_mask[w] |= entry_q[e].hold;
+          m_record_mask[w] |= entry_q[e].record;
+        end
+      end
+    end
+  end
+
+  // Every entry on the decide item's line takes its record, so whichever of them holds the line
+  // next already has it. A request joining in the capture cycle is counted too.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      same_line_q <= '0;
+    end else if (m_capture) begin
+      for (int unsigned e = 0; e < N; e++) begin
+        same_line_q[e] <= m_valid & entry_q[e].busy & (line_q[e] == m_line);
+        if (h_write && h_flat == flat_t'(e) && h_line == m_line) begin
+          same_line_q[e] <= m_valid;
+        end
+      end
+    end
+  end
+
+endmodule
