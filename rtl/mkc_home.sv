@@ -173,6 +173,7 @@ module mkc_home
   logic                     sn_pl_ready_q;
   mkc_hn_snoop_expect_t     sn_in_expect_q [NUM_TRACKERS];
   mkc_hn_snoop_done_t       sn_tk_done;
+  mkc_hn_presence_t         sn_tk_pending_q [NUM_TRACKERS];
   mkc_hn_snoop_message_t    sn_eg_snoop_q [NUM_CPU_PORTS];
   mkc_hn_err_event_t        sn_rg_err [SN_ERR_PORTS];
 
@@ -325,11 +326,14 @@ module mkc_home
     .tk_in_data_expected_q  (tk_in_data_expected_q),
     .tk_in_ack_expected_q   (tk_in_ack_expected_q),
     .sn_tk_done             (sn_tk_done),
+    .sn_tk_pending_q        (sn_tk_pending_q),
     .dt_all_written         (dt_all_written),
     .tk_mem_command_q       (tk_mem_command_q),
     .mem_tk_ready           (mem_tk_ready),
     .mem_tk_read_done       (mem_tk_read_done),
     .mem_tk_write_done      (mem_tk_write_done),
+    .mem_all_r_q            (mem_all_r_q),
+    .mem_all_r_poison_q     (mem_all_r_poison_q),
     .tk_all_want_q          (tk_all_want_q),
     .eg_tk_grant_sent       (eg_tk_grant_sent),
     .eg_tk_completion_sent  (eg_tk_completion_sent),
@@ -355,6 +359,7 @@ module mkc_home
     .sn_in_expect_q    (sn_in_expect_q),
     .dt_all_written    (dt_all_written),
     .sn_tk_done        (sn_tk_done),
+    .sn_tk_pending_q   (sn_tk_pending_q),
     .sn_eg_snoop_q     (sn_eg_snoop_q),
     .eg_sn_snoop_taken (eg_sn_snoop_taken),
     .sn_rg_err         (sn_rg_err)

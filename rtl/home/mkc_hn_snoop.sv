@@ -25,6 +25,7 @@ module mkc_hn_snoop
 
   // TRACKERS
   output mkc_hn_snoop_done_t       sn_tk_done,
+  output mkc_hn_presence_t         sn_tk_pending_q [NUM_TRACKERS],  // responses or data missing
 
   // EGRESS
   output mkc_hn_snoop_message_t    sn_eg_snoop_q [NUM_CPU_PORTS],

@@ -8,7 +8,8 @@ module mkc_hn_tracker
   parameter int unsigned HOME_TRACKERS     = 64,
   parameter int unsigned IO_WRITE_TRACKERS = 64,
   parameter int unsigned EVICT_TRACKERS    = 4,
-  localparam int unsigned NUM_TRACKERS     = HOME_TRACKERS + IO_WRITE_TRACKERS + EVICT_TRACKERS
+  localparam int unsigned NUM_TRACKERS     = HOME_TRACKERS + IO_WRITE_TRACKERS + EVICT_TRACKERS,
+  localparam int unsigned POISON_W         = DATA_WIDTH / 64
 ) (
   input  logic                    clk,
   input  logic                    rst_n,
@@ -31,6 +32,7 @@ module mkc_hn_tracker
 
   // SNOOP UNIT
   input  mkc_hn_snoop_done_t      sn_tk_done,
+  input  mkc_hn_presence_t        sn_tk_pending_q [NUM_TRACKERS],  // responses or data missing
 
   // DATA BUFFER
   input  mkc_hn_dbuf_written_t    dt_all_written,
@@ -40,6 +42,8 @@ module mkc_hn_tracker
   input  logic                    mem_tk_ready,
   input  mkc_hn_mem_done_t        mem_tk_read_done,  // last R beat, worst status of the burst
   input  mkc_hn_mem_done_t        mem_tk_write_done,
+  input  mkc_hn_mem_beat_t        mem_all_r_q,
+  input  logic [POISON_W-1:0]     mem_all_r_poison_q,
 
   // EGRESS
   output mkc_hn_tx_want_t         tk_all_want_q [NUM_TRACKERS],
