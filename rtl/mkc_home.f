@@ -7,8 +7,13 @@ rtl/common/mkc_find_first.sv
 rtl/common/mkc_rr_arbiter.sv
 rtl/common/mkc_ram_1r1w.sv
 rtl/home/mkc_home_pkg.sv
+rtl/home/mkc_hn_tracker_pkg.sv
 rtl/home/mkc_hn_ingress.sv
 rtl/home/mkc_hn_pipeline.sv
+rtl/home/mkc_hn_home_tracker.sv
+rtl/home/mkc_hn_write_tracker.sv
+rtl/home/mkc_hn_evict_tracker.sv
+rtl/home/mkc_hn_deadlines.sv
 rtl/home/mkc_hn_tracker.sv
 rtl/home/mkc_hn_snoop.sv
 rtl/home/mkc_hn_data.sv

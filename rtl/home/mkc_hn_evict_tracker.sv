@@ -88,7 +88,7 @@ module mkc_hn_evict_tracker
     // START
     // The pipeline queued the SnpUnique to every holder of the victim with this load.
     if (start && state_q == EVICT_IDLE) begin
-      state_d         = EVICT_SNOOP;
+      state_d         = victim_held ? EVICT_SNOOP : EVICT_UPDATE;
       way_d           = load.way;
       snoop_open_d    = victim_held;
       snoop_timed_d   = 1'b0;
@@ -159,7 +159,7 @@ module mkc_hn_evict_tracker
     update_owed = update_d.valid | update_flight_d;
     unique case (state_q)
       EVICT_SNOOP: begin
-        if (settled || (start && !victim_held)) begin
+        if (settled) begin
           state_d = mem_want_d.valid ? EVICT_WRITE : EVICT_UPDATE;
         end
       end
