@@ -399,7 +399,10 @@ module mkc_home
 
   // MEMORY PORT
   mkc_hn_memory #(
-    .DATA_WIDTH(DATA_WIDTH)
+    .DATA_WIDTH        (DATA_WIDTH),
+    .HOME_TRACKERS     (HOME_TRACKERS),
+    .IO_WRITE_TRACKERS (IO_WRITE_TRACKERS),
+    .EVICT_TRACKERS    (EVICT_TRACKERS)
   ) u_memory (
     .clk                (clk),
     .rst_n              (rst_n),

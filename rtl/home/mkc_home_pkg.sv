@@ -378,7 +378,7 @@ package mkc_home_pkg;
   localparam int unsigned TK_ERR_PORTS = 4;  // failing R, failing B, poisoned R, timeout
   localparam int unsigned SN_ERR_PORTS = 1;  // unexpected snoop response or data
   localparam int unsigned DT_ERR_PORTS = 2;  // corrected and uncorrectable row
-  localparam int unsigned MEM_ERR_PORTS = 1;  // R or B with no burst outstanding
+  localparam int unsigned MEM_ERR_PORTS = 2;  // R and B with no burst outstanding
 
   // An event with from_tracker set takes its port, tag and line from the tracker named by
   // id when it is logged, because the data buffer knows only the tracker.
