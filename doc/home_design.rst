@@ -461,12 +461,19 @@ The read port is shared by the egress and the memory port, round robin, with
 a ready to each. A read takes the RAM cycle and a decode cycle and returns
 ``dt_*_response_q`` two cycles after it is accepted, in request order per
 requester. A double-bit error sets the chunk's poison on the way out and a
-single-bit error is corrected. Both are reported once per row read, and chunks
-with no masked byte of a partial write are not checked.
+single-bit error is corrected. Both are reported once per row read, in the
+cycle of its response, and chunks with no masked byte of a partial write are
+not checked. A mask that cannot be corrected gives no chunk boundaries, so the
+whole row is then checked and poisoned.
 
-A merge read takes two read slots, the old row and then the new row, and
-returns new bytes over old with a full mask. A chunk is poisoned when it takes
-a byte from a poisoned chunk of either line.
+A merge read takes two read slots, the new row and then the old row, and
+returns new bytes over old with a full mask three cycles after it is accepted.
+The new row goes first so that its mask is known when the old row is decoded,
+and only old chunks that keep a byte are checked. The two rows report their
+errors in consecutive cycles. A chunk is poisoned when it takes a byte from a
+poisoned chunk of either line. The response registers hold the new row during
+the second slot, which is free of other responses because a merge leaves the
+next read slot empty.
 
 R bypass
 --------
@@ -480,16 +487,27 @@ sent from the buffer later. SECDED encoding of the beat is off this path.
 Memory port
 ===========
 
-Commands from ``tk_mem_command_q`` enter a queue of eight. A read goes to AR
-in the next cycle. A write goes to AW and asks the data buffer for its rows,
-and W follows from the read responses, with WSTRB from the mask for a partial
-write and all ones otherwise, and WUSER from the poison. The address is the
-line address shifted left by 6, the length 0 at 512 bits and 1 at 256 bits,
-INCR. R beats are registered into ``mem_all_r_q`` with their ID, beat and
-status, and the last beat gives ``mem_tk_read_done`` with the worst status of
-the burst. B gives ``mem_tk_write_done``. A response whose ID has no burst
-outstanding is logged as ``ERR_PROTOCOL`` with port 9 and dropped. The port
-keeps a busy bit per tracker to find these.
+Commands from ``tk_mem_command_q`` enter a read queue or a write queue of
+eight, each bypassed when empty, so a read goes to AR in the next cycle. A
+write goes to AW once there is room to remember its row reads, and those reads
+go to the data buffer in AW order. W follows from the read responses, with
+WSTRB from the mask for a partial write and all ones otherwise (a merge
+included), and WUSER from the poison, cleared for a chunk with no strobed byte.
+Row reads are issued only against free W slots (the W register and three
+entries behind it), so a response always finds room. W may be presented while
+its AW waits for ``mem_awready``, because a slave may wait for W before it
+takes AW. The address is the line address shifted left by 6, the length 0 at
+512 bits and 1 at 256 bits, INCR.
+
+``mem_rready`` and ``mem_bready`` are low in reset and high from cycle 1. R
+beats are registered into ``mem_all_r_q`` with their ID, beat and status, and
+the last beat gives ``mem_tk_read_done`` in the same cycle, with the worst
+status of the burst. At 256 bits the first beat's status and a beat bit are
+kept per tracker, because bursts of different IDs interleave. B gives
+``mem_tk_write_done``. The port keeps a read and a write busy bit per tracker,
+set when AR or AW is taken and cleared by the last R beat or the B. A response
+whose ID has no burst outstanding is dropped and logged as ``ERR_PROTOCOL``
+with port 9, on one event port for R and one for B.
 
 Ingress
 =======
