@@ -9,6 +9,14 @@ rtl/common/mkc_ram_1r1w.sv
 rtl/common/mkc_ram_1rw.sv
 rtl/home/mkc_home_pkg.sv
 rtl/home/mkc_hn_tracker_pkg.sv
+rtl/home/mkc_hn_ingress_pkg.sv
+rtl/home/mkc_hn_ingress_queue.sv
+rtl/home/mkc_hn_ingress_credit.sv
+rtl/home/mkc_hn_tag_table.sv
+rtl/home/mkc_hn_refusal_list.sv
+rtl/home/mkc_hn_ingress_request.sv
+rtl/home/mkc_hn_ingress_response.sv
+rtl/home/mkc_hn_ingress_data.sv
 rtl/home/mkc_hn_ingress.sv
 rtl/home/mkc_hn_hazard_cam.sv
 rtl/home/mkc_hn_sf_queue.sv

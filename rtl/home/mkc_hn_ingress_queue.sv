@@ -1,0 +1,91 @@
+// Receive queue of one ingress channel: a head register with a ring behind it.
+module mkc_hn_ingress_queue #(
+  parameter int unsigned WIDTH = 64,
+  parameter int unsigned DEPTH = 8,  // head register included
+  localparam int unsigned RING = (DEPTH > 1) ? DEPTH - 1 : 1,
+  localparam int unsigned PTR_W = (RING > 1) ? $clog2(RING) : 1,
+  localparam int unsigned LEVEL_W = $clog2(RING + 1)
+) (
+  input  logic             clk,
+  input  logic             rst_n,
+  input  logic             flush,         // drop every entry, the input included
+  input  logic             in_valid,
+  input  logic [WIDTH-1:0] in_data,
+  input  logic             take,          // the head leaves this cycle
+  output logic             head_valid_q,
+  output logic [WIDTH-1:0] head_q,
+  output logic             head_load,     // the head register loads next_data this cycle
+  output logic [WIDTH-1:0] next_data,
+  output logic             overflow       // a message arrived with every entry full
+);
+
+  logic [WIDTH-1:0]   ring_q [RING];
+  logic [PTR_W-1:0]   read_ptr_q;
+  logic [PTR_W-1:0]   write_ptr_q;
+  logic [LEVEL_W-1:0] level_q;
+  logic               ring_empty;
+  logic               ring_full;
+  logic               head_free;
+  logic               push;
+  logic               pop;
+
+  function automatic logic [PTR_W-1:0] advance(logic [PTR_W-1:0] ptr);
+    return (ptr == PTR_W'(RING - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // The ring is bypassed when it is empty, so a message reaches the head register in the
+  // cycle it is at the port.
+  assign ring_empty = (level_q == '0);
+  assign ring_full  = (level_q == LEVEL_W'(RING));
+  assign head_free  = ~head_valid_q | take;
+  assign head_load  = ~flush & head_free & (~ring_empty | in_valid);
+  assign next_data  = ring_empty ? in_data : ring_q[read_ptr_q];
+  assign pop        = head_load & ~ring_empty;
+  assign push       = ~flush & in_valid & ~(head_load & ring_empty);
+  assign overflow   = push & ring_full & ~pop;
+
+  // HEAD
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_valid_q <= 1'b0;
+    end else if (flush || head_free) begin
+      head_valid_q <= head_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_load) begin
+      head_q <= next_data;
+    end
+  end
+
+  // RING
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_ptr_q  <= '0;
+      write_ptr_q <= '0;
+      level_q     <= '0;
+    end else if (flush) begin
+      read_ptr_q  <= '0;
+      write_ptr_q <= '0;
+      level_q     <= '0;
+    end else begin
+      if (push) begin
+        write_ptr_q <= advance(write_ptr_q);
+      end
+      if (pop) begin
+        read_ptr_q <= advance(read_ptr_q);
+      end
+      if (push != pop) begin
+        level_q <= push ? level_q + 1'b1 : level_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      ring_q[write_ptr_q] <= in_data;
+    end
+  end
+
+endmodule
