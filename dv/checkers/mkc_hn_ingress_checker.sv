@@ -1,0 +1,98 @@
+// Handshake and credit assertions of the home ingress.
+module mkc_hn_ingress_checker
+  import mkc_fabric_pkg::*;
+  import mkc_home_pkg::*;
+#(
+  parameter int unsigned NUM_CPU_PORTS     = 4,
+  parameter int unsigned HOME_TRACKERS     = 64,
+  parameter int unsigned IO_WRITE_TRACKERS = 64,
+  localparam int unsigned NUM_PORTS        = NUM_CPU_PORTS + 1
+) (
+  input logic                     clk,
+  input logic                     rst_n,
+  input logic                     io_link_rst_n,
+  input logic                     pl_in_init_done_q,
+  input logic                     io_rxreq_rd_credit,
+  input logic                     io_rxreq_wr_credit,
+  input logic                     io_rxrsp_credit,
+  input logic                     io_rxdat_credit,
+  input logic [NUM_CPU_PORTS-1:0] cpu_rxreq_credit,
+  input logic [NUM_CPU_PORTS-1:0] cpu_rxrsp_credit,
+  input logic [NUM_CPU_PORTS-1:0] cpu_rxdat_credit,
+  input mkc_hn_request_t          in_pl_request_q,
+  input logic                     pl_in_ready_q,
+  input mkc_hn_retry_t            in_eg_retry_q [NUM_PORTS],
+  input logic [NUM_PORTS-1:0]     eg_in_retry_taken,
+  input logic [NUM_PORTS-1:0]     in_eg_credit_grant_q,
+  input logic [NUM_PORTS-1:0]     eg_in_credit_grant_taken
+);
+
+  localparam int unsigned IO = NUM_CPU_PORTS;
+
+  logic init_seen_q;
+  logic io_credit;
+  logic cpu_credit;
+  logic write_op;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_seen_q <= 1'b0;
+    end else if (pl_in_init_done_q) begin
+      init_seen_q <= 1'b1;
+    end
+  end
+
+  assign io_credit  = io_rxreq_rd_credit | io_rxreq_wr_credit | io_rxrsp_credit | io_rxdat_credit;
+  assign cpu_credit = |{cpu_rxreq_credit, cpu_rxrsp_credit, cpu_rxdat_credit};
+  assign write_op   = (in_pl_request_q.op == HN_OP_WR_FULL) |
+                      (in_pl_request_q.op == HN_OP_WR_PARTIAL) |
+                      (in_pl_request_q.op == HN_OP_WR_NOSNOOP);
+
+  // CREDITS
+  a_no_credit_before_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_seen_q |-> !(io_credit || cpu_credit));
+
+  a_no_io_credit_in_link_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !io_link_rst_n |-> !io_credit);
+
+  // PIPELINE SLOT
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_pl_request_q.valid && !pl_in_ready_q |=> $stable(in_pl_request_q));
+
+  a_request_pool :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_pl_request_q.valid |->
+                   (write_op ? (in_pl_request_q.id.kind == HN_KIND_IO_WRITE &&
+                                int'(in_pl_request_q.id.index) < IO_WRITE_TRACKERS) :
+                               (in_pl_request_q.id.kind == HN_KIND_HOME &&
+                                int'(in_pl_request_q.id.index) < HOME_TRACKERS)));
+
+  a_reserve_own_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_pl_request_q.valid && !write_op &&
+                   int'(in_pl_request_q.id.index) < NUM_PORTS |->
+                   (in_pl_request_q.port == ((int'(in_pl_request_q.id.index) == IO) ? IO_PORT :
+                                             mkc_hn_port_t'(in_pl_request_q.id.index))));
+
+  // RETRIES AND GRANTS
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    // The link reset clears the I/O port's retry and grant, so only CPU ports hold.
+    if (p != IO) begin : g_cpu
+      mkc_hn_retry_t retry;
+
+      assign retry = in_eg_retry_q[p];
+
+      a_retry_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       in_eg_retry_q[p].valid && !eg_in_retry_taken[p] |=>
+                       $stable(retry));
+
+      a_grant_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       in_eg_credit_grant_q[p] && !eg_in_credit_grant_taken[p] |=>
+                       in_eg_credit_grant_q[p]);
+    end
+  end
+
+endmodule
