@@ -79,19 +79,28 @@ module mkc_hn_ingress_checker
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     // The link reset clears the I/O port's retry and grant, so only CPU ports hold.
     if (p != IO) begin : g_cpu
-      mkc_hn_retry_t retry;
+      mkc_hn_retry_t retry_q;
+      logic          retry_hold_q;
+      logic          grant_hold_q;
 
-      assign retry = in_eg_retry_q[p];
-
-      a_retry_held :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       in_eg_retry_q[p].valid && !eg_in_retry_taken[p] |=>
-                       $stable(retry));
-
-      a_grant_held :
-      assert property (@(posedge clk) disable iff (!rst_n)
-                       in_eg_credit_grant_q[p] && !eg_in_credit_grant_taken[p] |=>
-                       in_eg_credit_grant_q[p]);
+      // Each waiting retry and grant is compared with its value one cycle earlier.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          retry_q      <= '0;
+          retry_hold_q <= 1'b0;
+          grant_hold_q <= 1'b0;
+        end else begin
+          retry_q      <= in_eg_retry_q[p];
+          retry_hold_q <= in_eg_retry_q[p].valid & ~eg_in_retry_taken[p];
+          grant_hold_q <= in_eg_credit_grant_q[p] & ~eg_in_credit_grant_taken[p];
+          if (retry_hold_q) begin
+            a_retry_held : assert (in_eg_retry_q[p] == retry_q);
+          end
+          if (grant_hold_q) begin
+            a_grant_held : assert (in_eg_credit_grant_q[p]);
+          end
+        end
+      end
     end
   end
 

@@ -335,6 +335,8 @@ module tb_home_ingress
       if (!home_order[i].assigned) begin
         home_order[i].assigned = 1'b1;
         assigned_count[home_order[i].port]++;
+        if ($test$plusargs("pooltrace")) $display("cyc %0d   shared to port %0d tag %0d", cycle,
+                                                  home_order[i].port, home_order[i].tag);
         return;
       end
     end
@@ -365,6 +367,7 @@ module tb_home_ingress
   endtask
 
   task automatic pool_free(int t);
+    if ($test$plusargs("pooltrace")) $display("cyc %0d free %0d", cycle, t);
     if (t < HT) begin
       if (t < NP) give_reserve(t);
       else give_shared();
@@ -375,6 +378,8 @@ module tb_home_ingress
 
   task automatic pool_refuse(int port, int tag, bit write);
     refusal_t r;
+    if ($test$plusargs("pooltrace")) $display("cyc %0d refuse port %0d tag %0d w%0d shared %0d res %0d",
+                                              cycle, port, tag, write, home_shared_free, reserve_free[port]);
     r = '{port: port, tag: tag, assigned: 1'b0, reserve: 1'b0};
     if (write) begin
       if (write_free > 0 && !write_waiting()) begin
@@ -404,6 +409,7 @@ module tb_home_ingress
   // a resend reached the pipeline on tracker t
   task automatic pool_resend(int port, int tag, bit write, int t);
     int found;
+    if ($test$plusargs("pooltrace")) $display("cyc %0d resend port %0d tag %0d on %0d", cycle, port, tag, t);
     found = -1;
     if (write) begin
       foreach (write_order[i]) if (write_order[i].port == port && write_order[i].tag == tag) found = i;
@@ -419,12 +425,24 @@ module tb_home_ingress
                        tag, t));
       end else begin
         if (t < NP && t != port) fail($sformatf("port %0d resend on the reserve of port %0d", port, t));
+        // The reserve and a shared tracker are interchangeable for the oldest refusal of a
+        // port, so the model follows the home's choice and keeps its counts.
+        if (t == port && !home_order[found].reserve) begin
+          if (!reserve_free[port]) fail($sformatf("port %0d resend on its busy reserve", port));
+          reserve_free[port] = 1'b0;
+          give_shared();
+        end else if (t != port && home_order[found].reserve) begin
+          if (home_shared_free <= 0) fail($sformatf("port %0d resend on a shared tracker none free", port));
+          home_shared_free--;
+          give_reserve(port);
+        end
         home_order.delete(found);
       end
     end
   endtask
 
   task automatic pool_accept(int port, bit write, int t);
+    if ($test$plusargs("pooltrace")) $display("cyc %0d accept port %0d on %0d", cycle, port, t);
     if (write) begin
       if (write_free <= 0 || write_waiting()) begin
         fail($sformatf("new write accepted on tracker %0d with %0d free and refusals waiting %0d", t,
@@ -598,6 +616,7 @@ module tb_home_ingress
                                                    tracker: -1, ack_pending: 0, ack_tracker: -1,
                                                    ack_cycle: 0};
       flit_queue[p].delete();
+      if (p < C) snoop_flight[p].delete();
       ack_queue[p].delete();
       ack_flight[p].delete();
       refusals[p].delete();
@@ -897,6 +916,7 @@ module tb_home_ingress
       end
       if (in_eg_credit_grant_q[p] && eg_in_credit_grant_taken[p]) begin
         granted_seen[p]++;
+        if ($test$plusargs("pooltrace")) $display("cyc %0d grant port %0d", cycle, p);
         if (granted_seen[p] > assigned_count[p]) begin
           fail($sformatf("credit grant to port %0d with no tracker reserved (%0d grants, %0d reserved)",
                          p, granted_seen[p], assigned_count[p]));
