@@ -27,7 +27,7 @@ module mkc_hn_hazard_cam
 
   // COMPARE STAGE
   input  logic                    c_capture,       // correct stage item moves to compare
-  input  logic [SET_BITS-1:0]     c_set,
+  input  mkc_line_addr_t          c_line,
   output logic [SF_WAYS-1:0]      m_hold_mask,     // ways of the compare item's set
   output logic [SF_WAYS-1:0]      m_record_mask,
   input  logic                    m_capture,       // compare stage item moves to decide
@@ -93,6 +93,9 @@ module mkc_hn_hazard_cam
   cam_entry_t                entry_d [N];
   mkc_line_addr_t            line_d [N];
   logic [N-1:0]              set_match_q;     // entries of the compare item's set
+  logic [N-1:0]              line_match_q;    // entries on the compare item's line
+  logic [N-1:0]              c_line_match;
+  logic                      recent_event_q;  // a free or an update in the last cycle
   logic [N-1:0]              same_line_q;     // entries on the decide item's line
   mkc_hn_tracker_t           id_of [N];
 
@@ -127,6 +130,7 @@ module mkc_hn_hazard_cam
   logic [N-1:0]              released;
   logic                      decide_has_successor;
   logic                      any_free;
+  logic                      retry_now;
   logic [N-1:0]              pick_candidates;
   logic [N-1:0]              pick_onehot;
   logic                      pick_found;
@@ -149,7 +153,8 @@ module mkc_hn_hazard_cam
     assign busy_q[e] = entry_q[e].busy;
   end
 
-  assign any_free = |free;
+  assign any_free  = |free;
+  assign retry_now = any_free | write_valid | recent_event_q;
 
   // WAITING FREE
   // The trackers free at most one waiting entry per cycle, so a single unlink suffices.
@@ -193,7 +198,7 @@ module mkc_hn_hazard_cam
   // The eviction entry of this cycle's decide counts as written, and a join behind the decide
   // item's line copies the record that decide sets now.
   assign victim_match = d_evict & (h_line == d_evict_line);
-  assign decide_match = d_fire & ~d_give_up & (h_line == d_line);
+  assign decide_match = d_fire & (h_line == d_line);
   assign h_write      = h_live & h_compare;
 
   always_comb begin
@@ -215,8 +220,11 @@ module mkc_hn_hazard_cam
     end else if (!tail_hit) begin
       n_record = 1'b0;
     end
-    if (decide_match && d_record) begin
-      n_record = 1'b1;
+    if (tail_hit && write_valid && write_freeing && write_flat == tail_flat) begin
+      n_record = 1'b0;
+    end
+    if (decide_match) begin
+      n_record = d_record;
       n_way    = d_way;
     end
   end
@@ -282,6 +290,7 @@ module mkc_hn_hazard_cam
     for (int unsigned e = 0; e < N; e++) begin
       logic self_decide;
       logic self_write;
+      logic pred_write;
       logic self_h;
       logic evict_create;
 
@@ -290,6 +299,7 @@ module mkc_hn_hazard_cam
       self_h       = h_write && h_flat == flat_t'(e);
       self_decide  = d_fire && d_flat == flat_t'(e);
       self_write   = write_valid && write_flat == flat_t'(e);
+      pred_write   = write_valid && entry_q[e].waiting && entry_q[e].pred == write_flat;
       evict_create = d_evict && d_evict_flat == flat_t'(e);
 
       // chain
@@ -317,8 +327,10 @@ module mkc_hn_hazard_cam
       end
 
       // way record
-      if (d_fire && d_record && same_line_q[e] && !self_decide) begin
-        entry_d[e].record = 1'b1;
+      // A lookup that finds its line gone clears the copies of its waiters as well, because
+      // the freeing write cleared only the writer's own record.
+      if (d_fire && !d_give_up && same_line_q[e] && !self_decide) begin
+        entry_d[e].record = d_record;
         entry_d[e].way    = d_way;
       end
       if (self_write) begin
@@ -326,6 +338,9 @@ module mkc_hn_hazard_cam
         if (write_freeing) begin
           entry_d[e].record = 1'b0;
         end
+      end
+      if (pred_write && write_freeing) begin
+        entry_d[e].record = 1'b0;
       end
 
       // decide
@@ -335,8 +350,8 @@ module mkc_hn_hazard_cam
         entry_d[e].way    = d_way;
         if (d_give_up) begin
           entry_d[e].requeue = decide_has_successor;
-          entry_d[e].pending = decide_has_successor;
-          entry_d[e].parked  = !decide_has_successor;
+          entry_d[e].pending = decide_has_successor | retry_now;
+          entry_d[e].parked  = !decide_has_successor & !retry_now;
         end
       end
       if (evict_create) begin
@@ -408,17 +423,32 @@ module mkc_hn_hazard_cam
   end
 
   // WAY MASKS
-  // Set matches are taken as the item leaves the correct stage, counting a request written in
-  // the same cycle. An entry allocated later cannot set a record or hold before this item has
-  // decided.
+  // Matches are taken as the item leaves the correct stage, counting a request written in the
+  // same cycle. An entry allocated later cannot set a record or hold before this item has
+  // decided. Entries on the item's own line are left out, because their records can only name
+  // the way the lookup itself finds, or a way that line has since left. A waiter's copy of its
+  // line's record is not counted, because the entry ahead of it on the line carries it.
+  always_comb begin
+    for (int unsigned e = 0; e < N; e++) begin
+      if (h_write && h_flat == flat_t'(e)) begin
+        c_line_match[e] = (h_line == c_line);
+      end else begin
+        c_line_match[e] = entry_q[e].busy & (line_q[e] == c_line);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      set_match_q <= '0;
+      set_match_q  <= '0;
+      line_match_q <= '0;
     end else if (c_capture) begin
+      line_match_q <= c_line_match;
       for (int unsigned e = 0; e < N; e++) begin
-        set_match_q[e] <= entry_q[e].busy & (line_q[e][SET_BITS-1:0] == c_set);
+        set_match_q[e] <= entry_q[e].busy & (line_q[e][SET_BITS-1:0] == c_line[SET_BITS-1:0])
+                        & ~c_line_match[e];
         if (h_write && h_flat == flat_t'(e)) begin
-          set_match_q[e] <= (h_line[SET_BITS-1:0] == c_set);
+          set_match_q[e] <= (h_line[SET_BITS-1:0] == c_line[SET_BITS-1:0]) & ~c_line_match[e];
         end
       end
     end
@@ -431,7 +461,7 @@ module mkc_hn_hazard_cam
       for (int unsigned w = 0; w < SF_WAYS; w++) begin
         if (set_match_q[e] && entry_q[e].way == mkc_hn_way_t'(w)) begin
           m_hold_mask[w] |= entry_q[e].hold;
-          m_record_mask[w] |= entry_q[e].record;
+          m_record_mask[w] |= entry_q[e].record & ~entry_q[e].waiting;
         end
       end
     end
@@ -444,11 +474,21 @@ module mkc_hn_hazard_cam
       same_line_q <= '0;
     end else if (m_capture) begin
       for (int unsigned e = 0; e < N; e++) begin
-        same_line_q[e] <= m_valid & entry_q[e].busy & (line_q[e] == m_line);
+        same_line_q[e] <= m_valid & line_match_q[e];
         if (h_write && h_flat == flat_t'(e) && h_line == m_line) begin
           same_line_q[e] <= m_valid;
         end
       end
+    end
+  end
+
+  // A decision was taken from state up to two cycles old, so a request that gives up right after
+  // a free or an update tries again at once instead of parking.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_event_q <= 1'b0;
+    end else begin
+      recent_event_q <= any_free | write_valid;
     end
   end
 

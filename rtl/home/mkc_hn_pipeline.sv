@@ -337,7 +337,7 @@ module mkc_hn_pipeline
     .h_port        (h_cur.port),
     .h_wait        (h_wait),
     .c_capture     (~stall),
-    .c_set         (c_set),
+    .c_line        (c_q.item.line_addr),
     .m_hold_mask   (m_hold_mask),
     .m_record_mask (m_record_mask),
     .m_capture     (~stall),
@@ -613,14 +613,11 @@ module mkc_hn_pipeline
   assign pl_rg_err = err_q;
 
   // COMPARE STAGE
-  // An item ahead in decide takes its ways this cycle, so they are not free to the item behind.
+  // The way an item ahead in decide takes this cycle is not free to the item behind.
   always_comb begin
     decide_ways = '0;
     for (int unsigned w = 0; w < SF_WAYS; w++) begin
-      if (d_q.stage.item.valid && d_set == m_set
-          && ((d_q.match.hit && d_q.match.hit_way == mkc_hn_way_t'(w))
-              || (d_q.match.free_found && d_q.match.free_way == mkc_hn_way_t'(w))
-              || (d_q.match.victim_found && d_q.match.victim_way == mkc_hn_way_t'(w)))) begin
+      if (d_q.stage.item.valid && d_set == m_set && d_record && d_way == mkc_hn_way_t'(w)) begin
         decide_ways[w] = 1'b1;
       end
     end
