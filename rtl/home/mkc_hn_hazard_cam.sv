@@ -328,8 +328,8 @@ module mkc_hn_hazard_cam
 
       // way record
       // A lookup that finds its line gone clears the copies of its waiters as well, because
-      // the freeing write cleared only the writer's own record.
-      if (d_fire && !d_give_up && same_line_q[e] && !self_decide) begin
+      // a freeing write clears only the writer's own record and its successor's.
+      if (d_fire && same_line_q[e] && !self_decide) begin
         entry_d[e].record = d_record;
         entry_d[e].way    = d_way;
       end

@@ -118,6 +118,8 @@ module mkc_hn_pipeline
   decide_t               d_q;
   logic [EVICT_TRACKERS-1:0] evict_busy_q;
   logic [WAY_IDX_W-1:0]  victim_pointer_q [SF_SETS];
+  logic [WAY_IDX_W-1:0]  pointer_next;      // the decide set's pointer after its victim
+  logic [WAY_IDX_W-1:0]  m_pointer;
   mkc_hn_err_event_t     err_q [PL_ERR_PORTS];
   mkc_hn_err_event_t     err_d [PL_ERR_PORTS];
   logic [WAY_IDX_W-1:0]  c_single_way;
@@ -546,7 +548,8 @@ module mkc_hn_pipeline
       m_single_q            <= c_single;
       m_double_q            <= c_double;
       m_dirty_q             <= c_write_mask;
-      m_pointer_q           <= victim_pointer_q[c_set];
+      m_pointer_q           <= (d_evict && d_set == c_set) ? pointer_next
+                                                           : victim_pointer_q[c_set];
     end else begin
       m_q.item.valid <= m_q.item.valid & ~tk_all_free[m_q.flat];
       m_dirty_q         <= m_dirty_q | m_write_mask;
@@ -623,6 +626,10 @@ module mkc_hn_pipeline
     end
   end
 
+  // A victim taken ahead in decide moves the pointer this item read.
+  assign m_pointer = (d_q.stage.item.valid && d_victim && d_set == m_set) ? pointer_next
+                                                                          : m_pointer_q;
+
   assign m_exclude = m_hold_mask | m_record_mask | m_dirty_q
                    | decide_ways;
   assign flight_valid = {c_q.item.valid, r_q.item.valid, h_cur.valid};
@@ -641,7 +648,7 @@ module mkc_hn_pipeline
     .m_entry         (m_entry_q),
     .m_single        (m_single_q),
     .m_double        (m_double_q),
-    .m_pointer       (m_pointer_q),
+    .m_pointer       (m_pointer),
     .m_exclude       (m_exclude),
     .flight_valid    (flight_valid),
     .flight_line     (flight_line),
@@ -771,12 +778,11 @@ module mkc_hn_pipeline
         victim_pointer_q[s] <= '0;
       end
     end else if (d_evict) begin
-      if (d_q.match.victim_way == mkc_hn_way_t'(SF_WAYS - 1)) begin
-        victim_pointer_q[d_set] <= '0;
-      end else begin
-        victim_pointer_q[d_set] <= WAY_IDX_W'(d_q.match.victim_way) + 1'b1;
-      end
+      victim_pointer_q[d_set] <= pointer_next;
     end
   end
+
+  assign pointer_next = (d_q.match.victim_way == mkc_hn_way_t'(SF_WAYS - 1)) ? '0
+                      : WAY_IDX_W'(d_q.match.victim_way) + 1'b1;
 
 endmodule
