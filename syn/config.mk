@@ -52,6 +52,12 @@ PARAMS_fabric_port_default =
 TOP_fabric_port_mixed    = mkc_fabric_port
 PARAMS_fabric_port_mixed = DATA_WIDTH 256 NUM_WR_TRACKERS 32 NUM_RD_TRACKERS 48 NUM_SLICES 4
 
+# The request pipeline of the home, timed alone at the default size.
+TOP_hn_pipeline_default    = mkc_hn_pipeline
+PARAMS_hn_pipeline_default =
+LIST_hn_pipeline_default   = rtl/mkc_home.f
+MACROS_hn_pipeline_default = fakeram_256x64 fakeram7_128x64
+
 ifeq ($(TOP_$(CUT)),)
   $(error unknown CUT $(CUT))
 endif
@@ -67,7 +73,7 @@ SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 # SOURCES
 # The file list is relative to RTL_ROOT, which make synth points at its own copy of rtl/.
 export RTL_ROOT ?= $(abspath $(SYN_DIR)/..)
-RTL_FILE_LIST   ?= $(RTL_ROOT)/rtl/mkc_iocu.f
+RTL_FILE_LIST   ?= $(RTL_ROOT)/$(or $(LIST_$(CUT)),rtl/mkc_iocu.f)
 RTL_LIST_WORDS  := $(shell sed -e 's://.*$$::' $(RTL_FILE_LIST))
 
 export VERILOG_FILES        = $(addprefix $(RTL_ROOT)/,$(filter %.sv %.v,$(RTL_LIST_WORDS)))
@@ -84,10 +90,13 @@ export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE    :=
 
 # RAM MACROS
+# A cut with one-port RAMs names their macros in MACROS_<cut>.
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef \
-                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef
+                         $(PLATFORM_DIR)/lef/fakeregfile_128x64.lef \
+                         $(foreach macro,$(MACROS_$(CUT)),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(LIB_DIR)/fakeregfile_64x64.lib \
-                         $(LIB_DIR)/fakeregfile_128x64.lib
+                         $(LIB_DIR)/fakeregfile_128x64.lib \
+                         $(foreach macro,$(MACROS_$(CUT)),$(LIB_DIR)/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
