@@ -207,7 +207,10 @@ hold on its set.
 The way record differs from the hold. It is set at decide for the way the
 line occupies (a hit, or the new entry) and kept until the entry's tracker
 frees. It moves to the successor when the line is handed on. A freeing write
-(the last holder removed, or a bridge write's invalidation) clears it. The
+(the last holder removed, or a bridge write's invalidation) clears it. Every
+waiter keeps a copy, which each lookup of the line overwrites and a freeing
+write clears in the writer's direct successor. Copies held by waiters are left
+out of the victim test, because the entry ahead of them carries the record. The
 victim candidate of a set is a valid way that:
 
 * has no hold,
@@ -219,7 +222,9 @@ victim candidate of a set is a valid way that:
 Together the three tests find exactly the ways whose line has no transaction,
 entries written in the same cycle counted, without comparing every way's line
 against the whole CAM. Among the candidates the pick starts at
-the set's victim pointer, which advances past each victim. The pointer is an
+the set's victim pointer, which advances past each victim. A victim taken in
+decide moves the pointer that the items behind it in the correct and compare
+stages have read. The pointer is an
 approximation of least recently allocated, which *Mackerel home interface*,
 section "Ways and victims", allows. The pointers are held in flops
 (``SF_SETS`` x ``SF_WAY_W`` bits).
