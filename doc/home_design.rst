@@ -407,7 +407,17 @@ which tells the ingress that snoop data from that port is now wanted. Other
 snoop data is dropped in the ingress and logged. When every pending bit of a
 tracker is clear and any expected data is in (``dt_all_written``), the unit
 sends ``sn_tk_done`` with the dirty flag and the agents that kept S, one
-tracker per cycle.
+tracker per cycle. The round-robin pick over the trackers is registered, so
+``sn_tk_done`` leaves a flop two cycles after the last response or data row.
+
+A pending bit stays set until the agent's snoop data is written, so
+``sn_tk_pending_q`` names every agent whose response or data is missing. A
+response that names no open snoop to its agent, a SnpUnique response with
+shared set and a response with data from an agent that is not the unique owner
+are each reported as ``ERR_PROTOCOL`` of the agent's port. The unit has one
+error output per CPU port, because every port can answer in the same cycle.
+The link reset needs nothing here, because snoops sent for the bridge's
+transactions are completed and their data is dropped by the trackers.
 
 Data buffer
 ===========

@@ -376,7 +376,7 @@ package mkc_home_pkg;
   localparam int unsigned IN_ERR_PORTS = 2;  // unexpected message, poisoned line received
   localparam int unsigned PL_ERR_PORTS = 2;  // corrected and uncorrectable entry
   localparam int unsigned TK_ERR_PORTS = 4;  // failing R, failing B, poisoned R, timeout
-  localparam int unsigned SN_ERR_PORTS = 1;  // unexpected snoop response or data
+  localparam int unsigned SN_ERR_PORTS = MAX_CPU_PORTS;  // unexpected snoop response, per port
   localparam int unsigned DT_ERR_PORTS = 2;  // corrected and uncorrectable row
   localparam int unsigned MEM_ERR_PORTS = 1;  // R or B with no burst outstanding
 
