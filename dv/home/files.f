@@ -2,5 +2,6 @@
 +incdir+dv/home
 dv/checkers/mkc_home_port_checker.sv
 dv/checkers/mkc_hn_snoop_checker.sv
+dv/checkers/mkc_hn_egress_checker.sv
 dv/home/mkc_hn_tb_pkg.sv
 dv/home/tb_home.sv
