@@ -733,7 +733,7 @@ module tb_home_egress
       cycle++;
       @(negedge clk);
       if (!io_link_rst_n && $urandom_range(99) < 30) io_link_rst_n = 1'b1;
-      if (cycle == link_at || cycle == link_at + CYCLES / 10) begin
+      if (cycle % 2500 == link_at % 2500 && cycle < CYCLES - 2000) begin
         // link reset of the I/O port in the middle of traffic
         io_link_rst_n = 1'b0;
         stand_in_reset(1'b1);
@@ -760,7 +760,7 @@ module tb_home_egress
     $display("RESULT requests %0d, responses %0d, data flits %0d (%0d bypassed, %0d non-data)",
              received[0], received[1], received[2], bypassed, nondata_flits);
     $display("RESULT link resets %0d", link_resets);
-    if (received[2] < 1000 || bypassed < 100 || nondata_flits < 20 || link_resets < 2) begin
+    if (received[2] < 1000 || bypassed < 100 || nondata_flits < 20 || link_resets < 5) begin
       fail("too little traffic");
     end
     if (errors == 0) $display("TEST PASSED");
