@@ -396,7 +396,7 @@ Snoop unit
 ``pl_sn_snoop`` arrives with the load. The unit pushes one entry (kind,
 tracker and line) into the queue of every target port and sets the pending
 bit of the tracker for each target. The queue heads go to the egress as
-``sn_eg_snoop_q``, so a snoop is at the port three cycles after decide.
+``sn_eg_snoop_q``, so a snoop is at the port two cycles after decide.
 ``sn_pl_ready_q`` is high while every queue has room for a snoop besides any
 already on its way, which holds the decide stage only when an agent returns
 credits slowly.
@@ -533,9 +533,9 @@ and ``io_link_rst_n`` are both high.
 Egress
 ======
 
-For each port and channel the egress picks among what may go out and
-registers the pick, and the TX register drives the port a cycle later. The
-sources are:
+For each port and channel the egress picks among what may go out, formats
+the message and loads it into the channel's TX register, which drives the port
+in the next cycle. The sources are:
 
 .. list-table::
    :header-rows: 1
@@ -551,12 +551,33 @@ sources are:
    * - Data
      - R bypass, then want records through one data buffer read per cycle
 
-A pick over the want records is a round-robin pick over up to 132 bits per
-port, which is the reason it is registered. Every pick needs a credit of its
-port and channel. The credit counters of the I/O port are cleared while
-``io_link_rst_n`` is low. The sent pulses (``eg_tk_grant_sent``,
-``eg_tk_completion_sent``, ``eg_tk_data_sent``) are asserted in the pick
-cycle.
+Each request and response channel has a round-robin pick over the want
+records of its port and a second one over its sources. The pick, the tag mux
+and the formatting fit in one cycle from the want flops, so we register the
+pick only once, in the TX register. Every pick needs a credit of its port and
+channel. The credit counters of the I/O port are cleared while
+``io_link_rst_n`` is low, and its valid outputs are gated with it. The sent
+pulses (``eg_tk_grant_sent``, ``eg_tk_completion_sent``, ``eg_tk_data_sent``)
+are asserted in the pick cycle.
+
+The data channel is shared by all ports through the data buffer's one read
+port:
+
+* A round robin over every tracker with a data want picks one flit per cycle,
+  takes the data credit of its port and holds the pick in a register until the
+  buffer accepts the read. The flit header waits in a four-entry queue in read
+  order and meets its row when ``dt_eg_response_q`` returns it.
+* A flit with a non-data error reads nothing, because its row may never have
+  been written. It leaves from the pick register in a cycle in which its port
+  has no buffer response.
+* An R beat for a tracker that wants the bypass goes to its port's TX
+  register in the cycle it is at ``mem_all_r_q``, when the port has a credit
+  and neither of the above needs the register. The bypass has the port's
+  credit before the buffer pick.
+
+A buffer response or a waiting non-data flit for the I/O port that a link
+reset overtakes is marked and dropped, so nothing reaches the bridge without a
+credit it handed out after the link reset.
 
 Registers and errors
 ====================
@@ -635,19 +656,20 @@ these paths.
      - Target
    * - Bridge write request to grant
      - RX register (0), pick (1), hazard and tracker allocation (2), egress
-       pick (3), TX register (4), at the port (5)
-     - 5
+       pick into the TX register (3), at the port (4)
+     - 4
      - 6
    * - Request to its first snoop, grant or completion after a lookup
      - RX register (0), pick (1), hazard and bank read issued (2), RAM output
        register (3), correct (4), compare (5), decide with tracker and snoop
-       queue written (6), egress pick (7), TX register (8), at the port (9)
-     - 9
+       queue written (6), egress pick into the TX register (7), at the
+       port (8)
+     - 8
      - 9
    * - Last write data flit to completion, no snoop
-     - RX register (0), buffer write and tracker state (1), egress pick (2),
-       TX register (3), at the port (4)
-     - 4
+     - RX register (0), buffer write and tracker state (1), egress pick into
+       the TX register (2), at the port (3)
+     - 3
      - 4
    * - Request to AR, free line
      - as the lookup path to decide (6), memory command pick (7), AR
@@ -655,8 +677,8 @@ these paths.
      - 9
      - 9
    * - Memory R to the first data flit
-     - R register (0), bypass pick (1), TX register (2), at the port (3)
-     - 3
+     - R register (0), bypass pick into the TX register (1), at the port (2)
+     - 2
      - 4
    * - Failing memory response to ``irq``
      - R register (0), done event (1), tracker event register (2), holding
