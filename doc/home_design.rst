@@ -219,6 +219,13 @@ victim candidate of a set is a valid way that:
 * is not the line of a request in the hazard, read or correct stage (four
   full line compares per way).
 
+Two more kinds of way are neither free nor a victim for the item in compare:
+the ways the item ahead in decide takes in this cycle, whose holds are not set
+yet, and the ways a tracker wrote after the item's merge, whose holds have
+dropped while the merged entry is stale. The pipeline model of *Home protocol
+models* finds a broken filter or victim rule without either of them, and
+without the in-flight line test or the wait of the queue head below.
+
 Together the three tests find exactly the ways whose line has no transaction,
 entries written in the same cycle counted, without comparing every way's line
 against the whole CAM. Among the candidates the pick starts at
@@ -252,7 +259,9 @@ cycle in which the bank has no lookup. A full queue takes the bank from the
 lookup, which then holds in the hazard stage and lowers ``pl_in_ready_q``,
 until the head is written. A lookup merges every queued write to its set over
 its corrected ways, so a way that was just allocated is never seen as invalid
-and free. Writes to one way of one set are kept in order in the queue and the
+and free. The head is not written while a lookup of its set is in the read or
+correct stage, because that lookup's RAM output predates the write and its
+merge would no longer find the write in the queue. Writes to one way of one set are kept in order in the queue and the
 younger one wins the merge.
 
 With random sets, a request per cycle reads one bank and queues at most one
