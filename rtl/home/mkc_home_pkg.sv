@@ -5,15 +5,19 @@ package mkc_home_pkg;
   // LIMITS
   localparam int unsigned MAX_CPU_PORTS = 8;
   localparam int unsigned MAX_PORTS = MAX_CPU_PORTS + 1;
-  localparam int unsigned PORT_W = 4;
+  localparam int unsigned PORT_W = $clog2(MAX_PORTS);
   localparam int unsigned MAX_HOME_TRACKERS = 128;
   localparam int unsigned MAX_IO_WRITE_TRACKERS = 128;
   localparam int unsigned MAX_EVICT_TRACKERS = 4;
-  localparam int unsigned TRACKER_INDEX_W = 7;  // index inside one kind, any configuration
+  localparam int unsigned MAX_KIND_TRACKERS =
+      (MAX_HOME_TRACKERS > MAX_IO_WRITE_TRACKERS) ?
+      ((MAX_HOME_TRACKERS > MAX_EVICT_TRACKERS) ? MAX_HOME_TRACKERS : MAX_EVICT_TRACKERS) :
+      ((MAX_IO_WRITE_TRACKERS > MAX_EVICT_TRACKERS) ? MAX_IO_WRITE_TRACKERS : MAX_EVICT_TRACKERS);
+  localparam int unsigned TRACKER_INDEX_W = $clog2(MAX_KIND_TRACKERS);  // index inside one kind
   localparam int unsigned MAX_SF_SETS = 2048;
   localparam int unsigned MAX_SF_WAYS = 16;
-  localparam int unsigned SF_SET_W = 11;
-  localparam int unsigned SF_WAY_W = 4;
+  localparam int unsigned SF_SET_W = $clog2(MAX_SF_SETS);
+  localparam int unsigned SF_WAY_W = $clog2(MAX_SF_WAYS);
   localparam int unsigned SF_BANKS = 4;  // banks by the two low set bits
   localparam int unsigned SF_BANK_W = 2;
   localparam int unsigned SF_QUEUE_DEPTH = 4;  // update writes waiting per bank
