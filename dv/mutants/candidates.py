@@ -45,6 +45,26 @@ UNIT_BENCHES = {
 TOP_BENCH = "top"
 TOP_CONFIG = "default"
 
+# Common files that came with the home node are not drawn for the bridge, so its
+# draw still gives the candidates its table was drawn from.
+BRIDGE_LEFT_OUT = {"mkc_fabric_pkg.sv", "mkc_ram_1rw.sv"}
+
+# HOME UNITS
+# Packages are left out. A home row names the runs called home_<unit>_*, and a
+# unit without such runs gets an empty test column rather than the top level,
+# which is filled in when its bench lands.
+HOME_PREFIXES = [
+    ("mkc_hn_ingress", "ingress"), ("mkc_hn_refusal_list", "ingress"),
+    ("mkc_hn_tag_table", "ingress"),
+    ("mkc_hn_pipeline", "pipeline"), ("mkc_hn_hazard_cam", "pipeline"),
+    ("mkc_hn_sf_", "pipeline"),
+    ("mkc_hn_tracker", "tracker"), ("mkc_hn_home_tracker", "tracker"),
+    ("mkc_hn_write_tracker", "tracker"), ("mkc_hn_evict_tracker", "tracker"),
+    ("mkc_hn_deadlines", "tracker"),
+    ("mkc_hn_snoop", "snoop"), ("mkc_hn_data", "data"), ("mkc_hn_memory", "memory"),
+    ("mkc_hn_egress", "egress"), ("mkc_hn_regs", "regs"),
+]
+
 # OPERATORS
 # Fixed list of (name, pattern, replacement). Index +1 builds its own text. It
 # is only applied to a read indexed by a variable that is not a genvar, never to
@@ -235,9 +255,9 @@ def classify(code):
     return "control" if words & CONTROL_WORDS else "data"
 
 
-def unit_of(path):
+def unit_of(path, prefixes):
     name = os.path.basename(path)
-    for prefix, unit in UNIT_PREFIXES:
+    for prefix, unit in prefixes:
         if name.startswith(prefix):
             return unit
     return None
@@ -252,6 +272,7 @@ def test_runs(root):
             if fields and not fields[0].startswith("#"):
                 known.add(fields[0])
     by_bench = {}
+    by_name = []
     top = []
     with open(os.path.join(root, "dv/tests.list")) as handle:
         for line in handle:
@@ -259,10 +280,11 @@ def test_runs(root):
             if len(fields) < 4 or fields[0].startswith("#") or fields[0] in known:
                 continue
             run, bench, config = fields[:3]
+            by_name.append(run)
             by_bench.setdefault(bench, []).append(run)
             if bench == TOP_BENCH and config == TOP_CONFIG:
                 top.append(run)
-    return by_bench, top
+    return by_bench, by_name, top
 
 
 def drawn_lines(table):
@@ -283,28 +305,39 @@ def main():
     parser.add_argument("--seed", required=True)
     parser.add_argument("--table", required=True)
     parser.add_argument("--units", default="")
+    parser.add_argument("--block", default="bridge", choices=["bridge", "home"])
     args = parser.parse_args()
 
+    home = args.block == "home"
+    prefixes = HOME_PREFIXES if home else UNIT_PREFIXES
     wanted = set(filter(None, args.units.split(",")))
-    unknown = wanted - {unit for _, unit in UNIT_PREFIXES}
+    unknown = wanted - {unit for _, unit in prefixes}
     if unknown:
         sys.exit(f"unknown unit: {', '.join(sorted(unknown))}")
-    by_bench, top = test_runs(args.root)
+    by_bench, by_name, top = test_runs(args.root)
     numbered, texts = drawn_lines(args.table)
-    files = sorted(glob.glob(os.path.join(args.root, "rtl/units/*.sv"))) + \
-        sorted(glob.glob(os.path.join(args.root, "rtl/common/*.sv")))
+    if home:
+        files = [path for path in sorted(glob.glob(os.path.join(args.root, "rtl/home/mkc_hn_*.sv")))
+                 if not path.endswith("_pkg.sv")]
+    else:
+        files = sorted(glob.glob(os.path.join(args.root, "rtl/units/*.sv"))) + \
+            sorted(glob.glob(os.path.join(args.root, "rtl/common/*.sv")))
+        files = [path for path in files if os.path.basename(path) not in BRIDGE_LEFT_OUT]
 
     for path in files:
-        unit = unit_of(path)
+        unit = unit_of(path, prefixes)
         if unit is None:
             sys.exit(f"no unit for {path}")
         if wanted and unit not in wanted:
             continue
         relative = os.path.relpath(path, args.root)
-        runs = [run for bench in UNIT_BENCHES.get(unit, []) for run in by_bench.get(bench, [])]
-        runs = runs or top
-        if not runs:
-            sys.exit(f"no test runs for unit {unit}")
+        if home:
+            runs = [run for run in by_name if run.startswith(f"home_{unit}_")]
+        else:
+            runs = [run for bench in UNIT_BENCHES.get(unit, []) for run in by_bench.get(bench, [])]
+            runs = runs or top
+            if not runs:
+                sys.exit(f"no test runs for unit {unit}")
 
         in_block = False
         in_declaration = False
