@@ -104,9 +104,23 @@ formal:
 	$(MAKE) -C formal BUILD=$(abspath $(BUILD))/formal
 
 # MUTANTS
-# One-line faults from dv/mutants/table.tsv, each applied to a copy of the tree.
+# One-line faults from dv/mutants/table.tsv and dv/mutants/home_table.tsv, each applied
+# to a copy of the tree. The home's rows run for the units in dv/mutants/home_units.list.
+MUTANT_BLOCKS ?= bridge home
 mutants:
-	BUILD=$(abspath $(BUILD)) dv/mutants/run.sh $(MUTANT_ARGS)
+	@status=0; \
+	if [[ " $(MUTANT_BLOCKS) " == *" bridge "* ]]; then \
+	  BUILD=$(abspath $(BUILD)) dv/mutants/run.sh $(MUTANT_ARGS) || status=1; \
+	fi; \
+	if [[ " $(MUTANT_BLOCKS) " == *" home "* ]]; then \
+	  units=$$(grep -v '^#' dv/mutants/home_units.list | paste -sd, -); \
+	  if [[ -z $$units ]]; then \
+	    echo "mutants home: no unit listed in dv/mutants/home_units.list"; \
+	  else \
+	    BUILD=$(abspath $(BUILD)) dv/mutants/run.sh --block home --units $$units $(HOME_MUTANT_ARGS) || status=1; \
+	  fi; \
+	fi; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

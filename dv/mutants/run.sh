@@ -1,9 +1,9 @@
 #!/usr/bin/env bash
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
-table=$root/dv/mutants/table.tsv
-waivers=$root/dv/mutants/waivers.tsv
-build=${BUILD:-$root/build}/mutants
+table=""
+waivers=""
+block=bridge
 units=""
 ids=""
 relocate=0
@@ -18,9 +18,21 @@ while [[ $# -gt 0 ]]; do
     --table) table=$2; shift 2 ;;
     --waivers) waivers=$2; shift 2 ;;
     --relocate) relocate=1; shift ;;
-    *) echo "usage: $0 [--units LIST] [--ids LIST] [--jobs N] [--table FILE] [--waivers FILE] [--relocate]" >&2; exit 2 ;;
+    --block) block=$2; shift 2 ;;
+    *) echo "usage: $0 [--block bridge|home] [--units LIST] [--ids LIST] [--jobs N] [--table FILE] [--waivers FILE] [--relocate]" >&2; exit 2 ;;
   esac
 done
+case $block in
+  bridge)
+    [[ -n $table ]] || table=$root/dv/mutants/table.tsv
+    [[ -n $waivers ]] || waivers=$root/dv/mutants/waivers.tsv
+    build=${BUILD:-$root/build}/mutants ;;
+  home)
+    [[ -n $table ]] || table=$root/dv/mutants/home_table.tsv
+    [[ -n $waivers ]] || waivers=$root/dv/mutants/home_waivers.tsv
+    build=${BUILD:-$root/build}/mutants/home ;;
+  *) echo "FAIL mutants: unknown block $block"; exit 1 ;;
+esac
 
 if [[ ! -f $table ]]; then
   echo "FAIL mutants: no table $table"
