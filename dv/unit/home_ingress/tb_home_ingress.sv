@@ -180,6 +180,7 @@ module tb_home_ingress
   int unsigned main_resets;
   int unsigned ready_percent;
   int unsigned take_percent;
+  bit          io_opcode_errors;        // undefined opcodes on the I/O lanes as well
 
   function automatic bit chance(int unsigned percent);
     return ($urandom_range(99) < percent);
@@ -744,12 +745,22 @@ module tb_home_ingress
       q.tag       = 8'(s.tag);
       q.line_addr = r.line;
       q.relaxed   = 1'($urandom);
+      if (r.state == 5) begin
+        // injected opcode the lane does not define, dropped by the home
+        if (lane == RD_LANE) q.opcode = mkc_fab_op_e'(3'($urandom_range(7, 2)));
+        else q.opcode = mkc_fab_op_e'(chance(40) ? 3'($urandom_range(1)) : 3'($urandom_range(7, 5)));
+      end
       if (lane == RD_LANE) begin
         io_rxreq_rd_valid = 1'b1;
         io_rxreq_rd       = q;
       end else begin
         io_rxreq_wr_valid = 1'b1;
         io_rxreq_wr       = q;
+      end
+      if (r.state == 5) begin
+        tags[port][s.tag].state = 0;
+        expected_errors[port]++;
+        return;
       end
     end
     tags[port][s.tag].state = 2;
@@ -775,7 +786,7 @@ module tb_home_ingress
           tags[port][t].state = 1;
           tags[port][t].op    = op;
           tags[port][t].line  = LINE_ADDR_W'({$urandom, $urandom});
-          if (l < C && chance(1)) tags[port][t].state = 5;
+          if ((l < C || io_opcode_errors) && chance(1)) tags[port][t].state = 5;
           lane_queue[l].push_back('{tag: t, reserved: 1'b0});
           if (force_send[l] && lane_credits[l] == 0) fail($sformatf("lane %0d has no credit", l));
           force_send[l] = 1'b0;
@@ -1134,6 +1145,7 @@ module tb_home_ingress
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 80;
     if (!$value$plusargs("take=%d", take_percent)) take_percent = 70;
+    io_opcode_errors = $test$plusargs("io_opcode");
     cycle = 0;
     errors = 0;
     for (int p = 0; p < NP; p++) begin

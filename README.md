@@ -79,7 +79,7 @@ make lint test elab coverage formal mutants
 | `make elab` | Yosys reads the design through slang and checks for latches, loops and drivers | CI |
 | `make coverage` | the runs of `make test` built with Verilator line and user coverage, then line and branch figures per unit over `rtl/` and every cover point of `dv/coverage/cover_points.list` | CI |
 | `make formal` | the SymbiYosys proofs of *Mackerel-IOCU verification*, section "Formal proofs" | CI |
-| `make mutants` | the one-line faults of `dv/mutants/table.tsv` (deliberate test bugs), each applied to a copy of the tree and run against the test its row names | CI |
+| `make mutants` | the one-line faults of `dv/mutants/table.tsv` and of `dv/mutants/home_table.tsv` (deliberate test bugs), each applied to a copy of the tree and run against the test its row names; the home's rows run for the units listed in `dv/mutants/home_units.list` | CI |
 | `make model` | the rumur protocol models | outside CI |
 | `make synth` | the default design through Yosys with the ASAP7 libraries, timed at 333 MHz | outside CI |
 | `make pnr` | the layout cuts of *Mackerel-IOCU design*, section "Layout", through the OpenROAD flow, their report, and the gate-level checks of `dv/gate` | outside CI |
@@ -90,9 +90,12 @@ machine, with a niced layout run beside it: `make test coverage` 12 minutes with
 elaboration beside it, `make formal` 3.4 minutes, `make mutants` 15 minutes. It printed 322
 PASS lines and no FAIL.
 
-`TESTS=<regex> make test` runs a subset, and `MUTANT_ARGS='--units frontend' make mutants`
-one unit's rows. After RTL edits, `dv/mutants/run.sh --relocate` moves the line numbers of
-rows whose text has moved. Build products go to `build/`. `make synth` and `make pnr` need
+`TESTS=<regex> make test` runs a subset, and `MUTANT_BLOCKS=bridge MUTANT_ARGS='--units frontend'
+make mutants` one unit's rows. The scripts in `dv/mutants/` take `--block home` for the home's
+table. After RTL edits, `dv/mutants/run.sh --relocate` (with `--block home` for the home) moves
+the line numbers of rows whose text has moved. A home unit is added to
+`dv/mutants/home_units.list` once all of its unit runs pass, apart from those listed in
+`dv/known_failures.list`. Build products go to `build/`. `make synth` and `make pnr` need
 the OpenROAD flow in `$FLOW_HOME`.
 
 ## Results
