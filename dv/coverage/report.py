@@ -22,7 +22,11 @@ UNIT_PREFIXES = [
     ("containment", ("mkc_containment", "mkc_cu_")),
     ("registers", ("mkc_regs",)),
 ]
-UNIT_ORDER = [name for name, _ in UNIT_PREFIXES] + ["common", "package", "top", "other"]
+UNIT_ORDER = [name for name, _ in UNIT_PREFIXES] + ["common", "package", "top", "other", "home node"]
+
+# The home node's coverage is printed but not held to the targets until every home unit
+# runs at the home's top level, as the bridge's was.
+UNGATED = {"home node"}
 
 # Verilator marks if, else and ?: arms as branch points. A case item is a
 # line point named "case", and we count it as a branch arm as well.
@@ -31,6 +35,8 @@ BRANCH_COMMENTS = {"case"}
 
 def unit_of(path):
     name = Path(path).name
+    if path.startswith("rtl/home/") or path in ("rtl/mkc_home.sv", "rtl/common/mkc_ram_1rw.sv"):
+        return "home node"
     if path.startswith("rtl/common/"):
         return "common"
     if path == "rtl/mkc_iocu.sv":
@@ -267,12 +273,19 @@ def main():
         if unit not in totals:
             continue
         lines_hit, lines, arms_hit, arms = totals[unit]
+        if unit in UNGATED:
+            continue
         table.append(f"{unit:<16} {figure(lines_hit, lines):>22} {figure(arms_hit, arms):>22}")
         all_lines[0] += lines_hit
         all_lines[1] += lines
         all_arms[0] += arms_hit
         all_arms[1] += arms
     table.append(f"{'total':<16} {figure(*all_lines):>22} {figure(*all_arms):>22}")
+    for unit in UNIT_ORDER:
+        if unit in UNGATED and unit in totals:
+            lines_hit, lines, arms_hit, arms = totals[unit]
+            table.append(f"{unit:<16} {figure(lines_hit, lines):>22} {figure(arms_hit, arms):>22}"
+                         "  (not in the total)")
     table.append(f"{len(files)} data files, {len(excluded)} exclusions")
     print("\n".join(table + notes))
 
