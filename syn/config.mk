@@ -52,6 +52,10 @@ PARAMS_fabric_port_default =
 TOP_fabric_port_mixed    = mkc_fabric_port
 PARAMS_fabric_port_mixed = DATA_WIDTH 256 NUM_WR_TRACKERS 32 NUM_RD_TRACKERS 48 NUM_SLICES 4
 
+TOP_ingress_default    = mkc_hn_ingress
+PARAMS_ingress_default =
+LIST_ingress_default   = rtl/mkc_home.f
+
 ifeq ($(TOP_$(CUT)),)
   $(error unknown CUT $(CUT))
 endif
@@ -66,8 +70,9 @@ SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 
 # SOURCES
 # The file list is relative to RTL_ROOT, which make synth points at its own copy of rtl/.
+# Home cuts read the home's list.
 export RTL_ROOT ?= $(abspath $(SYN_DIR)/..)
-RTL_FILE_LIST   ?= $(RTL_ROOT)/rtl/mkc_iocu.f
+RTL_FILE_LIST   ?= $(RTL_ROOT)/$(or $(LIST_$(CUT)),rtl/mkc_iocu.f)
 RTL_LIST_WORDS  := $(shell sed -e 's://.*$$::' $(RTL_FILE_LIST))
 
 export VERILOG_FILES        = $(addprefix $(RTL_ROOT)/,$(filter %.sv %.v,$(RTL_LIST_WORDS)))

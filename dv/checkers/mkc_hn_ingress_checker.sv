@@ -105,3 +105,27 @@ module mkc_hn_ingress_checker
   end
 
 endmodule
+
+bind mkc_hn_ingress mkc_hn_ingress_checker #(
+  .NUM_CPU_PORTS     (NUM_CPU_PORTS),
+  .HOME_TRACKERS     (HOME_TRACKERS),
+  .IO_WRITE_TRACKERS (IO_WRITE_TRACKERS)
+) u_checker (
+  .clk                      (clk),
+  .rst_n                    (rst_n),
+  .io_link_rst_n            (io_link_rst_n),
+  .pl_in_init_done_q        (pl_in_init_done_q),
+  .io_rxreq_rd_credit       (io_rxreq_rd_credit),
+  .io_rxreq_wr_credit       (io_rxreq_wr_credit),
+  .io_rxrsp_credit          (io_rxrsp_credit),
+  .io_rxdat_credit          (io_rxdat_credit),
+  .cpu_rxreq_credit         (cpu_rxreq_credit),
+  .cpu_rxrsp_credit         (cpu_rxrsp_credit),
+  .cpu_rxdat_credit         (cpu_rxdat_credit),
+  .in_pl_request_q          (in_pl_request_q),
+  .pl_in_ready_q            (pl_in_ready_q),
+  .in_eg_retry_q            (in_eg_retry_q),
+  .eg_in_retry_taken        (eg_in_retry_taken),
+  .in_eg_credit_grant_q     (in_eg_credit_grant_q),
+  .eg_in_credit_grant_taken (eg_in_credit_grant_taken)
+);

@@ -2,6 +2,7 @@
 +incdir+dv/home
 dv/checkers/mkc_home_port_checker.sv
 dv/checkers/mkc_hn_data_checker.sv
+dv/checkers/mkc_hn_ingress_checker.sv
 dv/checkers/mkc_hn_memory_checker.sv
 dv/home/mkc_hn_tb_pkg.sv
 dv/home/tb_home.sv

@@ -5,7 +5,6 @@ package mkc_hn_ingress_pkg;
 
   // SIZES
   localparam int unsigned RESEND_SLOTS = 4;  // grants a port may have out before resending
-  localparam int unsigned REFUSAL_ORDER_DEPTH = 32;  // home pool refusals in age order
   localparam int unsigned SNOOP_SETTLE = 2;  // cycles for a snoop response to set its expectation
 
   // what the ingress sees of one tracker

@@ -161,6 +161,8 @@ module mkc_hn_ingress_request
   logic                    home_accept_ok_q;
   logic [HOME_W-1:0]       home_candidate_q;
   logic                    home_accept;
+  logic                    home_refuse_ok_q;
+  logic                    unused_write_refuse_ok_q;
   logic                    home_refuse;
   logic [PORT_SEL_W-1:0]   home_refuse_port;
   logic                    home_resend;
@@ -180,10 +182,9 @@ module mkc_hn_ingress_request
   logic [0:0]              write_grant_taken;
 
   mkc_hn_refusal_list #(
-    .PORTS       (NUM_PORTS),
-    .TRACKERS    (HOME_TRACKERS),
-    .RESERVES    (1'b1),
-    .ORDER_DEPTH (REFUSAL_ORDER_DEPTH)
+    .PORTS    (NUM_PORTS),
+    .TRACKERS (HOME_TRACKERS),
+    .RESERVES    (1'b1)
   ) u_home_pool (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -191,6 +192,7 @@ module mkc_hn_ingress_request
     .accept_ok_q     (home_accept_ok_q),
     .candidate_q     (home_candidate_q),
     .accept          (home_accept),
+    .refuse_ok_q     (home_refuse_ok_q),
     .refuse          (home_refuse),
     .refuse_port     (home_refuse_port),
     .resend          (home_resend),
@@ -204,10 +206,9 @@ module mkc_hn_ingress_request
   );
 
   mkc_hn_refusal_list #(
-    .PORTS       (1),
-    .TRACKERS    (IO_WRITE_TRACKERS),
-    .RESERVES    (1'b0),
-    .ORDER_DEPTH (1)
+    .PORTS    (1),
+    .TRACKERS (IO_WRITE_TRACKERS),
+    .RESERVES    (1'b0)
   ) u_write_pool (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -215,6 +216,7 @@ module mkc_hn_ingress_request
     .accept_ok_q     (write_accept_ok_q),
     .candidate_q     (write_candidate_q),
     .accept          (write_accept),
+    .refuse_ok_q     (unused_write_refuse_ok_q),
     .refuse          (write_refuse),
     .refuse_port     (1'b0),
     .resend          (write_resend),
@@ -276,7 +278,8 @@ module mkc_hn_ingress_request
                           ~ack_wait & ~accept_ok;
 
     assign slot_want[l]  = (is_resend[l] | is_accept[l]) & slot_free;
-    assign retry_want[l] = is_refuse[l] & retry_free[P] & ((P != IO) | ~order_full);
+    assign retry_want[l] = is_refuse[l] & retry_free[P] & ((P != IO) | ~order_full) &
+                           (WRITE_LANE | home_refuse_ok_q);
   end
 
   // PICK

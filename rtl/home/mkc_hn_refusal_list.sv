@@ -2,10 +2,9 @@
 module mkc_hn_refusal_list
   import mkc_fabric_pkg::*;
 #(
-  parameter int unsigned PORTS       = 5,
-  parameter int unsigned TRACKERS    = 64,
-  parameter bit          RESERVES    = 1'b1,  // tracker p is the reserve of port p
-  parameter int unsigned ORDER_DEPTH = 32,    // refusal order across ports
+  parameter int unsigned PORTS    = 5,
+  parameter int unsigned TRACKERS = 64,
+  parameter bit          RESERVES = 1'b1,  // tracker p is the reserve of port p
   localparam int unsigned INDEX_W    = $clog2(TRACKERS),
   localparam int unsigned PORT_SEL_W = (PORTS > 1) ? $clog2(PORTS) : 1,
   localparam int unsigned COUNT_W    = $clog2(TRACKERS + 1)
@@ -20,6 +19,7 @@ module mkc_hn_refusal_list
   input  logic                  accept,        // a new request takes the candidate
 
   // REFUSALS AND RESENDS
+  output logic                  refuse_ok_q,   // refusal numbers of waiting requests stay ordered
   input  logic                  refuse,
   input  logic [PORT_SEL_W-1:0] refuse_port,
   input  logic                  resend,        // takes the head of the port's reserved trackers
@@ -36,9 +36,12 @@ module mkc_hn_refusal_list
   input  logic [PORT_SEL_W-1:0] drop_port
 );
 
-  localparam int unsigned WAIT_W = TAG_W + 1;  // a port has one refusal per tag at most
-  localparam int unsigned ORDER_PTR_W = (ORDER_DEPTH > 1) ? $clog2(ORDER_DEPTH) : 1;
-  localparam int unsigned ORDER_LEVEL_W = $clog2(ORDER_DEPTH + 1);
+  // A port has one refusal per tag at most, because a new request on a refused tag is an
+  // error, so a queue of one place per tag never overflows.
+  localparam int unsigned DEPTH = 1 << TAG_W;
+  localparam int unsigned WAIT_W = TAG_W + 1;
+  localparam int unsigned SEQ_W = $clog2(PORTS * DEPTH) + 2;
+  localparam int unsigned SEQ_LIMIT = (1 << (SEQ_W - 1)) - 4;
   localparam int unsigned FIRST_SHARED = RESERVES ? PORTS : 0;
   localparam bit ORDERED = (PORTS > 1);
 
@@ -54,19 +57,8 @@ module mkc_hn_refusal_list
   logic [INDEX_W-1:0]    tail_q [PORTS];
   logic [COUNT_W-1:0]    length_q [PORTS];
   logic [COUNT_W-1:0]    granted_count_q [PORTS];
-  logic [WAIT_W-1:0]     tokens_q [PORTS];        // waiting refusals with a place in the order
-  logic [WAIT_W-1:0]     untokened_q [PORTS];     // waiting refusals taken while the order was full
-  logic [ORDER_LEVEL_W-1:0] ghosts_q [PORTS];     // order places of refusals served by a reserve
-  logic [PORT_SEL_W-1:0] order_q [ORDER_DEPTH];
-  logic [ORDER_PTR_W-1:0] order_read_q;
-  logic [ORDER_PTR_W-1:0] order_write_q;
-  logic [ORDER_LEVEL_W-1:0] order_level_q;
-  logic                  overflow_q;              // new waiting refusals go untokened
+  logic [WAIT_W-1:0]     waiting_q [PORTS];       // refusals still without a tracker
   logic                  candidate_valid_q;
-
-  function automatic logic [ORDER_PTR_W-1:0] order_advance(logic [ORDER_PTR_W-1:0] ptr);
-    return (ptr == ORDER_PTR_W'(ORDER_DEPTH - 1)) ? '0 : ptr + 1'b1;
-  endfunction
 
   // FREE TRACKERS
   logic [TRACKERS-1:0] pool;
@@ -88,155 +80,210 @@ module mkc_hn_refusal_list
   // RESERVES
   // A port's reserve goes to its oldest waiting refusal, or at once to a new refusal of the
   // port when none waits.
+  // Shared trackers still in the pool while refusals wait freed before a reserve that frees
+  // now, so the reserve waits until as many have been served.
   logic [PORTS-1:0] drop_hit;
   logic [PORTS-1:0] waiting;
   logic [PORTS-1:0] reserve_avail;
+  logic [PORTS-1:0] reserve_ready;
   logic [PORTS-1:0] reserve_old;
   logic [PORTS-1:0] reserve_new;
-  logic [PORTS-1:0] old_tokened;
+  logic             serve;
+  logic [COUNT_W-1:0] backlog;
+
+  always_comb begin
+    backlog = '0;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      backlog += COUNT_W'(free_q[t]);
+    end
+  end
 
   for (genvar p = 0; p < PORTS; p++) begin : g_reserve
     assign drop_hit[p] = drop & (drop_port == PORT_SEL_W'(p));
-    assign waiting[p]  = (tokens_q[p] != '0) | (untokened_q[p] != '0);
+    assign waiting[p]  = (waiting_q[p] != '0);
 
     if (RESERVES) begin : g_on
+      logic [COUNT_W-1:0] ahead_q;  // shared trackers to serve before this reserve
+
       assign reserve_avail[p] = (reserve_free_q[p] | freed[p]) & ~drop_hit[p];
+      assign reserve_ready[p] = freed[p] ? (free_q == '0) : (ahead_q == '0);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ahead_q <= '0;
+        end else if (drop_hit[p]) begin
+          ahead_q <= '0;
+        end else if (freed[p]) begin
+          ahead_q <= (backlog != '0) ? backlog - COUNT_W'(serve) : '0;
+        end else if (serve && ahead_q != '0) begin
+          ahead_q <= ahead_q - 1'b1;
+        end
+      end
     end else begin : g_off
       assign reserve_avail[p] = 1'b0;
+      assign reserve_ready[p] = 1'b0;
     end
 
-    assign reserve_old[p] = reserve_avail[p] & waiting[p];
+    assign reserve_old[p] = reserve_avail[p] & reserve_ready[p] & waiting[p];
     assign reserve_new[p] = reserve_avail[p] & ~waiting[p] & refuse &
                             (refuse_port == PORT_SEL_W'(p));
-    assign old_tokened[p] = reserve_old[p] & (tokens_q[p] != '0);
   end
 
-  // ORDER HEAD
-  // The head of the order is the oldest waiting refusal of the pool unless it is a ghost: a
-  // refusal that its port's reserve has served, or one dropped by a link reset.
-  logic                  order_valid;
-  logic [PORT_SEL_W-1:0] head_port;
-  logic                  head_ghost;
-  logic                  head_live;
-
-  assign order_valid = ORDERED & (order_level_q != '0);
-  assign head_port   = order_q[order_read_q];
-  assign head_ghost  = order_valid & ((ghosts_q[head_port] != '0) | old_tokened[head_port] |
-                                      drop_hit[head_port]);
-  assign head_live   = order_valid & ~head_ghost;
-
-  // SHARED TRACKERS
-  // One shared tracker per cycle goes to the head of the order. Refusals taken while the
-  // order was full are served after it has drained, in turn across ports.
-  logic [PORTS-1:0]      untokened_request;
-  logic                  untokened_valid;
-  logic [PORTS-1:0]      unused_untokened_grant;
-  logic [PORT_SEL_W-1:0] untokened_port;
-  logic                  serve_token;
-  logic                  serve_untokened;
-  logic                  serve;
+  // OLDEST REFUSAL
+  // Each port keeps the refusal numbers of its waiting requests in a queue, so its oldest is
+  // the head, or the next one when its reserve takes the head in this cycle. A freed shared
+  // tracker goes to the port whose candidate has the lowest number.
+  logic [PORTS-1:0]      candidate_live;
+  logic                  oldest_valid;
+  logic [PORT_SEL_W-1:0] oldest_port;
   logic [PORT_SEL_W-1:0] serve_port;
 
-  for (genvar p = 0; p < PORTS; p++) begin : g_untokened
-    assign untokened_request[p] = (untokened_q[p] != '0) & ~reserve_old[p] & ~drop_hit[p];
+  for (genvar p = 0; p < PORTS; p++) begin : g_live
+    assign candidate_live[p] = ~drop_hit[p] &
+                               (waiting_q[p] > WAIT_W'(reserve_old[p]));
   end
 
-  if (PORTS > 1) begin : g_untokened_pick
-    mkc_rr_arbiter #(
+  if (ORDERED) begin : g_ordered
+    localparam int unsigned PTR_W = TAG_W;
+
+    logic [PORTS-1:0] oldest;
+    logic [SEQ_W-1:0] number_q [PORTS][DEPTH];
+    logic [PTR_W-1:0] read_q [PORTS];
+    logic [PTR_W-1:0] write_q [PORTS];
+    logic [SEQ_W-1:0] next_number_q;
+    logic [SEQ_W-1:0] candidate_number [PORTS];
+    logic [PORTS-1:0] unused_oldest_onehot;
+    logic [SEQ_W-1:0] oldest_number;
+    logic             wait_new;
+
+    for (genvar p = 0; p < PORTS; p++) begin : g_candidate
+      logic [PTR_W-1:0] second;
+
+      assign second              = read_q[p] + 1'b1;
+      assign candidate_number[p] = reserve_old[p] ? number_q[p][second] : number_q[p][read_q[p]];
+    end
+
+    // Numbers are compared by their difference, which is correct while the waiting numbers
+    // span less than half the number space. refuse_ok_q keeps them there.
+    for (genvar p = 0; p < PORTS; p++) begin : g_oldest
+      logic [PORTS-1:0] beats;
+
+      for (genvar q = 0; q < PORTS; q++) begin : g_pair
+        if (q == p) begin : g_self
+          assign beats[q] = 1'b1;
+        end else begin : g_other
+          logic [SEQ_W-1:0] difference;
+
+          assign difference = candidate_number[p] - candidate_number[q];
+          assign beats[q]   = ~candidate_live[q] | difference[SEQ_W-1];
+        end
+      end
+
+      assign oldest[p] = candidate_live[p] & (&beats);
+    end
+
+    mkc_find_first #(
       .N(PORTS)
-    ) u_untokened_pick (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .req_i   (untokened_request),
-      .take_i  (serve_untokened),
-      .valid_o (untokened_valid),
-      .grant_o (unused_untokened_grant),
-      .index_o (untokened_port)
+    ) u_oldest (
+      .req_i    (oldest),
+      .valid_o  (oldest_valid),
+      .onehot_o (unused_oldest_onehot),
+      .index_o  (oldest_port)
     );
-  end else begin : g_one_port
-    assign untokened_valid        = untokened_request[0];
-    assign unused_untokened_grant = untokened_request;
-    assign untokened_port         = '0;
+
+    assign oldest_number = candidate_number[oldest_port];
+    assign wait_new      = refuse & ~reserve_new[refuse_port];
+
+    for (genvar p = 0; p < PORTS; p++) begin : g_queue
+      logic             push;
+      logic [PTR_W-1:0] popped;
+
+      assign push   = wait_new & (refuse_port == PORT_SEL_W'(p));
+      assign popped = PTR_W'(reserve_old[p]) + PTR_W'(serve & (serve_port == PORT_SEL_W'(p)));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          read_q[p]  <= '0;
+          write_q[p] <= '0;
+        end else if (drop_hit[p]) begin
+          read_q[p]  <= write_q[p];
+        end else begin
+          read_q[p] <= read_q[p] + popped;
+          if (push) begin
+            write_q[p] <= write_q[p] + 1'b1;
+          end
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (push) begin
+          number_q[p][write_q[p]] <= next_number_q;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        next_number_q <= '0;
+        refuse_ok_q   <= 1'b0;
+      end else begin
+        if (wait_new) begin
+          next_number_q <= next_number_q + 1'b1;
+        end
+        refuse_ok_q <= ~oldest_valid | ((next_number_q - oldest_number) < SEQ_W'(SEQ_LIMIT));
+      end
+    end
+  end else begin : g_single
+    assign oldest_valid = candidate_live[0];
+    assign oldest_port = '0;
+    assign refuse_ok_q = 1'b1;
   end
 
-  assign serve_token     = head_live & first_valid;
-  assign serve_untokened = ~order_valid & untokened_valid & first_valid;
-  assign serve           = serve_token | serve_untokened;
-  assign serve_port      = serve_token ? head_port : untokened_port;
-
-  // NEW WAITING REFUSALS
-  logic wait_new;
-  logic order_room;
-  logic push_token;
-  logic push_untokened;
-  logic pop_order;
-
-  assign wait_new       = refuse & ~reserve_new[refuse_port];
-  assign order_room     = ORDERED & ~overflow_q & (order_level_q != ORDER_LEVEL_W'(ORDER_DEPTH));
-  assign push_token     = wait_new & order_room;
-  assign push_untokened = wait_new & ~order_room;
-  assign pop_order      = head_ghost | serve_token;
+  // SHARED TRACKERS
+  // One shared tracker per cycle goes to the oldest waiting refusal.
+  assign serve      = oldest_valid & first_valid;
+  assign serve_port = oldest_port;
 
   // LIST PUSHES AND POPS
+  // A port can take its reserve and a shared tracker in one cycle. The reserve goes first
+  // on its list, because it serves the older refusal.
+  logic [PORTS-1:0]   push_reserve;
+  logic [PORTS-1:0]   push_shared;
   logic [PORTS-1:0]   push;
-  logic [INDEX_W-1:0] push_index [PORTS];
+  logic [INDEX_W-1:0] push_first [PORTS];
+  logic [INDEX_W-1:0] push_last [PORTS];
   logic [PORTS-1:0]   pop;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_push
-    assign push[p]       = reserve_old[p] | reserve_new[p] | (serve & (serve_port == PORT_SEL_W'(p)));
-    assign push_index[p] = (reserve_old[p] | reserve_new[p]) ? INDEX_W'(p) : first_index;
-    assign pop[p]        = resend & (resend_port == PORT_SEL_W'(p));
+    assign push_reserve[p] = reserve_old[p] | reserve_new[p];
+    assign push_shared[p]  = serve & (serve_port == PORT_SEL_W'(p));
+    assign push[p]         = push_reserve[p] | push_shared[p];
+    assign push_first[p]   = push_reserve[p] ? INDEX_W'(p) : first_index;
+    assign push_last[p]    = push_shared[p] ? first_index : INDEX_W'(p);
+    assign pop[p]          = resend & (resend_port == PORT_SEL_W'(p));
   end
 
   // PER-PORT STATE
-  logic [WAIT_W-1:0] tokens_d [PORTS];
-  logic [WAIT_W-1:0] untokened_d [PORTS];
+  logic [WAIT_W-1:0] waiting_d [PORTS];
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
-    logic [ORDER_LEVEL_W-1:0] ghosts_d;
-    logic [COUNT_W-1:0]       length_d;
-    logic [COUNT_W-1:0]       granted_d;
-    logic                     refuse_here;
-    logic                     serve_here;
+    logic [COUNT_W-1:0] length_d;
+    logic [COUNT_W-1:0] granted_d;
+    logic               refuse_here;
 
-    assign refuse_here = refuse & (refuse_port == PORT_SEL_W'(p));
-    assign serve_here  = serve & (serve_port == PORT_SEL_W'(p));
+    assign refuse_here = refuse & ~reserve_new[p] & (refuse_port == PORT_SEL_W'(p));
 
     always_comb begin
-      tokens_d[p]    = tokens_q[p];
-      untokened_d[p] = untokened_q[p];
-      ghosts_d       = ghosts_q[p];
+      waiting_d[p] = waiting_q[p] + WAIT_W'(refuse_here) - WAIT_W'(reserve_old[p]) -
+                     WAIT_W'(push_shared[p]);
       if (drop_hit[p]) begin
-        ghosts_d       = ghosts_q[p] + ORDER_LEVEL_W'(tokens_q[p]);
-        tokens_d[p]    = '0;
-        untokened_d[p] = '0;
-      end else begin
-        if (old_tokened[p]) begin
-          tokens_d[p] = tokens_d[p] - 1'b1;
-          ghosts_d    = ghosts_d + 1'b1;
-        end else if (reserve_old[p]) begin
-          untokened_d[p] = untokened_d[p] - 1'b1;
-        end
-        if (serve_here && serve_token) begin
-          tokens_d[p] = tokens_d[p] - 1'b1;
-        end
-        if (serve_here && serve_untokened) begin
-          untokened_d[p] = untokened_d[p] - 1'b1;
-        end
-        if (refuse_here && push_token) begin
-          tokens_d[p] = tokens_d[p] + 1'b1;
-        end
-        if (refuse_here && push_untokened) begin
-          untokened_d[p] = untokened_d[p] + 1'b1;
-        end
-      end
-      if (head_ghost && (head_port == PORT_SEL_W'(p))) begin
-        ghosts_d = ghosts_d - 1'b1;
+        waiting_d[p] = '0;
       end
     end
 
     always_comb begin
-      length_d  = length_q[p] + COUNT_W'(push[p]) - COUNT_W'(pop[p]);
+      length_d  = length_q[p] + COUNT_W'(push_reserve[p]) + COUNT_W'(push_shared[p]) -
+                  COUNT_W'(pop[p]);
       granted_d = granted_count_q[p] + COUNT_W'(grant_taken[p]) - COUNT_W'(pop[p]);
       if (drop_hit[p]) begin
         length_d  = '0;
@@ -246,28 +293,24 @@ module mkc_hn_refusal_list
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        tokens_q[p]        <= '0;
-        untokened_q[p]     <= '0;
-        ghosts_q[p]        <= '0;
+        waiting_q[p]       <= '0;
         length_q[p]        <= '0;
         granted_count_q[p] <= '0;
         head_q[p]          <= '0;
         tail_q[p]          <= '0;
         ungranted_q[p]     <= 1'b0;
       end else begin
-        tokens_q[p]        <= tokens_d[p];
-        untokened_q[p]     <= untokened_d[p];
-        ghosts_q[p]        <= ghosts_d;
+        waiting_q[p]       <= waiting_d[p];
         length_q[p]        <= length_d;
         granted_count_q[p] <= granted_d;
         ungranted_q[p]     <= (length_d != granted_d);
         if (push[p]) begin
-          tail_q[p] <= push_index[p];
+          tail_q[p] <= push_last[p];
         end
         if (pop[p] && length_q[p] > COUNT_W'(1)) begin
           head_q[p] <= next_q[head_q[p]];
         end else if (push[p] && (length_q[p] == COUNT_W'(pop[p]))) begin
-          head_q[p] <= push_index[p];
+          head_q[p] <= push_first[p];
         end
       end
     end
@@ -313,13 +356,17 @@ module mkc_hn_refusal_list
       linked_next = '0;
       popped      = 1'b0;
       for (int unsigned p = 0; p < PORTS; p++) begin
-        if (push[p] && (push_index[p] == INDEX_W'(t))) begin
+        if ((push_reserve[p] && (p == t)) || (push_shared[p] && (first_index == INDEX_W'(t)))) begin
           pushed      = 1'b1;
           pushed_port = PORT_SEL_W'(p);
         end
         if (push[p] && (length_q[p] != '0) && (tail_q[p] == INDEX_W'(t))) begin
           linked      = 1'b1;
-          linked_next = push_index[p];
+          linked_next = push_first[p];
+        end
+        if (push_reserve[p] && push_shared[p] && (p == t)) begin
+          linked      = 1'b1;
+          linked_next = first_index;
         end
         if (pop[p] && (head_q[p] == INDEX_W'(t))) begin
           popped = 1'b1;
@@ -362,7 +409,6 @@ module mkc_hn_refusal_list
   logic [TRACKERS-1:0] free_d;
   logic                candidate_valid_d;
   logic                waiting_any_d;
-  logic                untokened_any_d;
 
   always_comb begin
     candidate_onehot = '0;
@@ -394,11 +440,9 @@ module mkc_hn_refusal_list
   assign candidate_valid_d = accept ? second_valid : base_valid;
 
   always_comb begin
-    waiting_any_d   = 1'b0;
-    untokened_any_d = 1'b0;
+    waiting_any_d = 1'b0;
     for (int unsigned p = 0; p < PORTS; p++) begin
-      waiting_any_d |= (tokens_d[p] != '0) | (untokened_d[p] != '0);
-      untokened_any_d |= (untokened_d[p] != '0);
+      waiting_any_d |= (waiting_d[p] != '0);
     end
   end
 
@@ -413,37 +457,6 @@ module mkc_hn_refusal_list
       candidate_valid_q <= candidate_valid_d;
       candidate_q       <= accept ? second_index : base_index;
       accept_ok_q       <= candidate_valid_d & ~waiting_any_d;
-    end
-  end
-
-  // ORDER
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      order_read_q  <= '0;
-      order_write_q <= '0;
-      order_level_q <= '0;
-      overflow_q    <= 1'b0;
-    end else begin
-      if (push_token) begin
-        order_write_q <= order_advance(order_write_q);
-      end
-      if (pop_order) begin
-        order_read_q <= order_advance(order_read_q);
-      end
-      if (push_token != pop_order) begin
-        order_level_q <= push_token ? order_level_q + 1'b1 : order_level_q - 1'b1;
-      end
-      if (push_untokened && ORDERED) begin
-        overflow_q <= 1'b1;
-      end else if (!untokened_any_d) begin
-        overflow_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (push_token) begin
-      order_q[order_write_q] <= refuse_port;
     end
   end
 

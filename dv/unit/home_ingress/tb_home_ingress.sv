@@ -145,30 +145,6 @@ module tb_home_ingress
     .in_rg_err                (in_rg_err)
   );
 
-  mkc_hn_ingress_checker #(
-    .NUM_CPU_PORTS     (NUM_CPU_PORTS),
-    .HOME_TRACKERS     (HOME_TRACKERS),
-    .IO_WRITE_TRACKERS (IO_WRITE_TRACKERS)
-  ) u_checker (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .io_link_rst_n            (io_link_rst_n),
-    .pl_in_init_done_q        (pl_in_init_done_q),
-    .io_rxreq_rd_credit       (io_rxreq_rd_credit),
-    .io_rxreq_wr_credit       (io_rxreq_wr_credit),
-    .io_rxrsp_credit          (io_rxrsp_credit),
-    .io_rxdat_credit          (io_rxdat_credit),
-    .cpu_rxreq_credit         (cpu_rxreq_credit),
-    .cpu_rxrsp_credit         (cpu_rxrsp_credit),
-    .cpu_rxdat_credit         (cpu_rxdat_credit),
-    .in_pl_request_q          (in_pl_request_q),
-    .pl_in_ready_q            (pl_in_ready_q),
-    .in_eg_retry_q            (in_eg_retry_q),
-    .eg_in_retry_taken        (eg_in_retry_taken),
-    .in_eg_credit_grant_q     (in_eg_credit_grant_q),
-    .eg_in_credit_grant_taken (eg_in_credit_grant_taken)
-  );
-
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
@@ -213,6 +189,8 @@ module tb_home_ingress
     bit last;
     logic [DATA_WIDTH-1:0] data;
     logic [POISON_W-1:0] poison;
+    bit snoop;
+    int tracker;  // snoop data only
   } flit_t;
 
   typedef struct {
@@ -534,6 +512,8 @@ module tb_home_ingress
             f.data   = {$urandom, $urandom, $urandom, $urandom};
             f.data[31:0] = {8'(t), 8'(trk[t].tag), 8'(b), 8'hA5};
             f.poison = chance(10) ? POISON_W'($urandom) : '0;
+            f.snoop  = 1'b0;
+            f.tracker = t;
             flit_queue[trk[t].port].push_back(f);
           end
         end else begin
@@ -598,6 +578,8 @@ module tb_home_ingress
   } write_t;
 
   write_t      write_expect [NP][$];
+  write_t      snoop_expect [NP][$];     // snoop data sent, in port order
+  bit          snoop_busy [NT];          // a snoop line is expected for the tracker
   bit          line_poison [NP];
   int          poison_expected;
   int          poison_seen;
@@ -608,6 +590,7 @@ module tb_home_ingress
   int unsigned retries;
   int unsigned acks_applied;
   int unsigned flits_written;
+  int unsigned snoop_written;
   int unsigned waits_checked;
 
   task automatic models_reset();
@@ -621,6 +604,7 @@ module tb_home_ingress
       ack_flight[p].delete();
       refusals[p].delete();
       write_expect[p].delete();
+      snoop_expect[p].delete();
       grant_count[p] = 0;
       rsp_credits[p] = 0;
       dat_credits[p] = 0;
@@ -826,6 +810,31 @@ module tb_home_ingress
       end
     end
 
+    // snoop data, for a home or bridge write tracker whose snoop unit now wants it from p
+    for (int p = 0; p < C; p++) begin
+      if (traffic_on && chance(2)) begin
+        int t;
+        t = $urandom_range(HT + WT - 1);
+        if (!snoop_busy[t]) begin
+          snoop_busy[t] = 1'b1;
+          sn_in_expect_q[t].valid = 1'b1;
+          sn_in_expect_q[t].port  = mkc_hn_port_t'(p);
+          for (int b = 0; b < BEATS; b++) begin
+            flit_t f;
+            f.tag     = 0;
+            f.beat    = b;
+            f.last    = (b == BEATS - 1);
+            f.data    = {$urandom, $urandom, $urandom, $urandom};
+            f.data[31:0] = {8'(t), 8'(p), 8'(b), 8'h5A};
+            f.poison  = chance(10) ? POISON_W'($urandom) : '0;
+            f.snoop   = 1'b1;
+            f.tracker = t;
+            flit_queue[p].push_back(f);
+          end
+        end
+      end
+    end
+
     // data flits
     for (int p = 0; p < NP; p++) begin
       if (p == IO && link_down) continue;
@@ -835,9 +844,15 @@ module tb_home_ingress
         f = flit_queue[p].pop_front();
         dat_credits[p]--;
         dat_spent[p]++;
-        t = tags[p][f.tag].tracker;
-        write_expect[p].push_back('{tracker: t, beat: f.beat, last: f.last, data: f.data,
-                                    poison: f.poison});
+        if (f.snoop) begin
+          t = f.tracker;
+          snoop_expect[p].push_back('{tracker: t, beat: f.beat, last: f.last, data: f.data,
+                                      poison: f.poison});
+        end else begin
+          t = tags[p][f.tag].tracker;
+          write_expect[p].push_back('{tracker: t, beat: f.beat, last: f.last, data: f.data,
+                                      poison: f.poison});
+        end
         if (p == IO) begin
           io_rxdat_valid      = 1'b1;
           io_rxdat.tag        = 8'(f.tag);
@@ -848,8 +863,9 @@ module tb_home_ingress
           io_rxdat_poison     = f.poison;
         end else begin
           cpu_rxdat_valid[p]  = 1'b1;
-          cpu_rxdat[p].kind   = CHI_WB_DATA;
-          cpu_rxdat[p].id     = mkc_hn_id_t'(f.tag);
+          cpu_rxdat[p].kind   = f.snoop ? CHI_SNOOP_DATA : CHI_WB_DATA;
+          cpu_rxdat[p].id     = f.snoop ? mkc_hn_id_t'(mkc_hn_in_identity(f.tracker, HT, WT)) :
+                                          mkc_hn_id_t'(f.tag);
           cpu_rxdat[p].beat   = 1'(f.beat);
           cpu_rxdat[p].last   = f.last;
           cpu_rxdat_data[p]   = f.data;
@@ -978,8 +994,39 @@ module tb_home_ingress
       end
     end
 
-    // data writes
-    if (in_dt_write.valid && dt_in_write_ready) begin
+    // snoop data writes go to the tracker's own line, or to the old line of a bridge write
+    if (in_dt_write.valid && dt_in_write_ready && in_dt_write.source == DATA_SRC_SNOOP) begin
+      int t;
+      int port;
+      t    = flat_of(in_dt_write.id);
+      port = -1;
+      for (int p = 0; p < C; p++) begin
+        if (port < 0 && snoop_expect[p].size() > 0 && snoop_expect[p][0].tracker == t) port = p;
+      end
+      if (port < 0) begin
+        fail($sformatf("snoop data write for tracker %0d that no agent sent", t));
+      end else begin
+        write_t w;
+        w = snoop_expect[port].pop_front();
+        if (w.beat != int'(in_dt_write.beat) || w.last != in_dt_write.last ||
+            w.data != in_dt_write_data || w.poison != in_dt_write_poison ||
+            in_dt_write_mask != '1) begin
+          fail($sformatf("snoop data write for tracker %0d beat %0d differs from port %0d's", t,
+                         in_dt_write.beat, port));
+        end
+        if (in_dt_write.line != ((t < HT) ? DBUF_OWN : DBUF_OLD)) begin
+          fail($sformatf("snoop data for tracker %0d written to the wrong line", t));
+        end
+        line_poison[port] |= (|w.poison);
+        if (w.last) begin
+          if (line_poison[port]) poison_expected++;
+          line_poison[port]       = 1'b0;
+          snoop_busy[t]           = 1'b0;
+          sn_in_expect_q[t].valid = 1'b0;
+        end
+      end
+      snoop_written++;
+    end else if (in_dt_write.valid && dt_in_write_ready) begin
       int t;
       int port;
       bit found;
@@ -1160,7 +1207,10 @@ module tb_home_ingress
     tk_in_data_expected_q = '0;
     tk_in_ack_expected_q = '0;
     tk_in_link_clean = 1'b1;
-    for (int t = 0; t < NT; t++) sn_in_expect_q[t] = '0;
+    for (int t = 0; t < NT; t++) begin
+      sn_in_expect_q[t] = '0;
+      snoop_busy[t]     = 1'b0;
+    end
     drive_idle();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -1257,8 +1307,9 @@ module tb_home_ingress
       fail($sformatf("poison events %0d, expected %0d", poison_seen, poison_expected));
     end
     if (accepted < 100) fail($sformatf("only %0d requests accepted", accepted));
-    $display("RESULT accepted %0d resent %0d retries %0d acknowledges %0d flits %0d", accepted,
-             resent, retries, acks_applied, flits_written);
+    if (snoop_written == 0) fail("no snoop data written");
+    $display("RESULT accepted %0d resent %0d retries %0d acknowledges %0d flits %0d snoop flits %0d",
+             accepted, resent, retries, acks_applied, flits_written, snoop_written);
     $display("RESULT link resets %0d main resets %0d poison events %0d", link_resets, main_resets,
              poison_seen);
     if (errors == 0) $display("TEST PASSED");
