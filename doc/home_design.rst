@@ -530,7 +530,20 @@ The refusal list of each pool keeps the refused requests in refusal order,
 the free trackers and, for the home pool, one reserve per port. It follows
 *Mackerel home interface*, section "Retry and credit grant", and passes
 retries and credit grants to the egress as ``in_eg_retry_q`` and
-``in_eg_credit_grant_q``. The request pick takes one head per cycle among the
+``in_eg_credit_grant_q``.
+
+Every home-pool refusal that waits gets a refusal number from a counter, and
+each port keeps the numbers of its waiting refusals in a queue with one place
+per tag, so the queue cannot overflow. A freed shared tracker goes to the port
+whose oldest waiting number is lowest. When that port's reserve takes its
+oldest refusal in the same cycle, the port's second number is compared
+instead, so a refusal served by a reserve never holds up the others. One shared
+tracker is given out per cycle. A reserve that frees while shared trackers
+freed earlier are still in the pool waits until as many have been given out,
+which keeps the order of the specification when several trackers free
+together. Numbers are compared by their difference, and a new refusal waits
+at the head of its lane while the waiting numbers would span half the number
+space. The request pick takes one head per cycle among the
 ports, round robin, and takes its tracker in the same cycle.
 
 On a link reset the ingress applies the acknowledges already in its queue,

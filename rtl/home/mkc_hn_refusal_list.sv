@@ -139,8 +139,7 @@ module mkc_hn_refusal_list
   logic [PORT_SEL_W-1:0] serve_port;
 
   for (genvar p = 0; p < PORTS; p++) begin : g_live
-    assign candidate_live[p] = ~drop_hit[p] &
-                               (waiting_q[p] > WAIT_W'(reserve_old[p]));
+    assign candidate_live[p] = ~drop_hit[p] & (waiting_q[p] > WAIT_W'(reserve_old[p]));
   end
 
   if (ORDERED) begin : g_ordered
@@ -206,7 +205,7 @@ module mkc_hn_refusal_list
           read_q[p]  <= '0;
           write_q[p] <= '0;
         end else if (drop_hit[p]) begin
-          read_q[p]  <= write_q[p];
+          read_q[p] <= write_q[p];
         end else begin
           read_q[p] <= read_q[p] + popped;
           if (push) begin
@@ -264,7 +263,7 @@ module mkc_hn_refusal_list
   end
 
   // PER-PORT STATE
-  logic [WAIT_W-1:0] waiting_d [PORTS];
+  logic [WAIT_W-1:0] waiting_d[PORTS];
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     logic [COUNT_W-1:0] length_d;

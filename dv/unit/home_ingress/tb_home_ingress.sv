@@ -27,8 +27,7 @@ module tb_home_ingress
   localparam int POISON_W = DATA_WIDTH / 64;
   localparam int BEATS = LINE_BITS / DATA_WIDTH;
   localparam int CREDITS = 8;
-  localparam int TAGS_PER_PORT = 5;  // outstanding per lane, under the refusal order depth
-  localparam int ORDER_DEPTH = 32;
+  localparam int TAGS_PER_PORT = 5;  // outstanding per lane
 
   // CLOCK AND DUT SIGNALS
   logic                  clk;
@@ -471,6 +470,13 @@ module tb_home_ingress
   bit          ack_expected [NT];
   bit          free_now [NT];
 
+  function automatic mkc_hn_tracker_t tracker_id(int t);
+    mkc_hn_tracker_t id;
+    id.kind  = (t < HT) ? HN_KIND_HOME : HN_KIND_IO_WRITE;
+    id.index = mkc_hn_index_t'((t < HT) ? t : t - HT);
+    return id;
+  endfunction
+
   function automatic int flat_of(mkc_hn_tracker_t id);
     return mkc_hn_flat(id, HT, WT);
   endfunction
@@ -546,6 +552,7 @@ module tb_home_ingress
         if (trk[t].abandoned) trk[t].phase = 6;
       end
       6: begin
+        if (snoop_busy[t]) return;
         trk[t].phase     = 0;
         free_now[t]      = 1'b1;
         data_expected[t] = 1'b0;
@@ -580,6 +587,7 @@ module tb_home_ingress
   write_t      write_expect [NP][$];
   write_t      snoop_expect [NP][$];     // snoop data sent, in port order
   bit          snoop_busy [NT];          // a snoop line is expected for the tracker
+  int unsigned snoop_clear_at [NT];
   bit          line_poison [NP];
   int          poison_expected;
   int          poison_seen;
@@ -810,15 +818,16 @@ module tb_home_ingress
       end
     end
 
-    // snoop data, for a home or bridge write tracker whose snoop unit now wants it from p
+    // snoop data, for a tracker past its own data whose snoop unit now wants it from p
     for (int p = 0; p < C; p++) begin
       if (traffic_on && chance(2)) begin
         int t;
         t = $urandom_range(HT + WT - 1);
-        if (!snoop_busy[t]) begin
+        if (!snoop_busy[t] && (trk[t].phase == 4 || trk[t].phase == 5)) begin
           snoop_busy[t] = 1'b1;
           sn_in_expect_q[t].valid = 1'b1;
           sn_in_expect_q[t].port  = mkc_hn_port_t'(p);
+          if ($test$plusargs("pooltrace")) $display("cyc %0d snoop data of port %0d for %0d", cycle, p, t);
           for (int b = 0; b < BEATS; b++) begin
             flit_t f;
             f.tag     = 0;
@@ -863,8 +872,9 @@ module tb_home_ingress
           io_rxdat_poison     = f.poison;
         end else begin
           cpu_rxdat_valid[p]  = 1'b1;
+          if ($test$plusargs("pooltrace")) $display("cyc %0d flit port %0d snoop %0d tracker %0d tag %0d", cycle, p, f.snoop, f.tracker, f.tag);
           cpu_rxdat[p].kind   = f.snoop ? CHI_SNOOP_DATA : CHI_WB_DATA;
-          cpu_rxdat[p].id     = f.snoop ? mkc_hn_id_t'(mkc_hn_in_identity(f.tracker, HT, WT)) :
+          cpu_rxdat[p].id     = f.snoop ? mkc_hn_id_t'(tracker_id(f.tracker)) :
                                           mkc_hn_id_t'(f.tag);
           cpu_rxdat[p].beat   = 1'(f.beat);
           cpu_rxdat[p].last   = f.last;
@@ -995,6 +1005,15 @@ module tb_home_ingress
     end
 
     // snoop data writes go to the tracker's own line, or to the old line of a bridge write
+    // the snoop unit drops an expectation only after the line is written
+    for (int t = 0; t < NT; t++) begin
+      if (snoop_busy[t] && snoop_clear_at[t] != 0 && cycle >= snoop_clear_at[t]) begin
+        snoop_busy[t]           = 1'b0;
+        snoop_clear_at[t]       = 0;
+        sn_in_expect_q[t].valid = 1'b0;
+      end
+    end
+
     if (in_dt_write.valid && dt_in_write_ready && in_dt_write.source == DATA_SRC_SNOOP) begin
       int t;
       int port;
@@ -1020,9 +1039,8 @@ module tb_home_ingress
         line_poison[port] |= (|w.poison);
         if (w.last) begin
           if (line_poison[port]) poison_expected++;
-          line_poison[port]       = 1'b0;
-          snoop_busy[t]           = 1'b0;
-          sn_in_expect_q[t].valid = 1'b0;
+          line_poison[port] = 1'b0;
+          snoop_clear_at[t] = cycle + 2;
         end
       end
       snoop_written++;
@@ -1066,7 +1084,9 @@ module tb_home_ingress
       if (in_rg_err[0].kind != ERR_PROTOCOL || p >= NP) fail("unexpected error event");
       else seen_errors[p]++;
       if (p < NP && seen_errors[p] > expected_errors[p]) begin
-        fail($sformatf("protocol error on port %0d that the bench did not inject", p));
+        fail($sformatf("protocol error on port %0d that the bench did not inject (tag %0d/%0d id %0d/%0d)",
+                       p, in_rg_err[0].tag_valid, in_rg_err[0].tag, in_rg_err[0].id_valid,
+                       in_rg_err[0].id));
       end
     end
     if (in_rg_err[1].valid) begin
@@ -1210,6 +1230,7 @@ module tb_home_ingress
     for (int t = 0; t < NT; t++) begin
       sn_in_expect_q[t] = '0;
       snoop_busy[t]     = 1'b0;
+      snoop_clear_at[t] = 0;
     end
     drive_idle();
     repeat (3) @(negedge clk);
