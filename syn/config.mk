@@ -58,6 +58,10 @@ PARAMS_hn_pipeline_default =
 LIST_hn_pipeline_default   = rtl/mkc_home.f
 MACROS_hn_pipeline_default = fakeram_256x64 fakeram7_128x64
 
+TOP_ingress_default    = mkc_hn_ingress
+PARAMS_ingress_default =
+LIST_ingress_default   = rtl/mkc_home.f
+
 ifeq ($(TOP_$(CUT)),)
   $(error unknown CUT $(CUT))
 endif
@@ -72,6 +76,7 @@ SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 
 # SOURCES
 # The file list is relative to RTL_ROOT, which make synth points at its own copy of rtl/.
+# Home cuts read the home's list.
 export RTL_ROOT ?= $(abspath $(SYN_DIR)/..)
 RTL_FILE_LIST   ?= $(RTL_ROOT)/$(or $(LIST_$(CUT)),rtl/mkc_iocu.f)
 RTL_LIST_WORDS  := $(shell sed -e 's://.*$$::' $(RTL_FILE_LIST))
