@@ -1,5 +1,6 @@
 -f rtl/mkc_home.f
 +incdir+dv/home
 dv/checkers/mkc_home_port_checker.sv
+dv/checkers/mkc_hn_tracker_checker.sv
 dv/home/mkc_hn_tb_pkg.sv
 dv/home/tb_home.sv
