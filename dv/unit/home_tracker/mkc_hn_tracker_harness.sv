@@ -19,6 +19,7 @@ module mkc_hn_tracker_harness
   localparam int unsigned WRITE_BASE        = HOME_TRACKERS;
   localparam int unsigned EVICT_BASE        = HOME_TRACKERS + IO_WRITE_TRACKERS;
   localparam int unsigned FLOW_LIMIT        = 3000;  // cycles a flow may take, timeouts included
+  localparam int unsigned END_SLACK         = 16;    // cycles from a flow's last event to its free
 
   // CLOCK AND RESET
   logic        clk = 1'b0;
@@ -135,6 +136,8 @@ module mkc_hn_tracker_harness
   // PLANS
   // How the neighbours answer each tracker's transaction.
   mkc_hn_op_e          plan_op [NUM_TRACKERS];
+  mkc_hn_port_t        plan_port [NUM_TRACKERS];
+  mkc_tag_t            plan_tag [NUM_TRACKERS];
   bit                  plan_snoop_reply [NUM_TRACKERS];
   int unsigned         plan_snoop_delay [NUM_TRACKERS];
   bit                  plan_snoop_dirty [NUM_TRACKERS];
@@ -526,6 +529,11 @@ module mkc_hn_tracker_harness
     bypass_accept_q <= ($urandom_range(99) < accept_percent);
 
     for (int unsigned i = 0; rst_n && i < NUM_TRACKERS; i++) begin
+      if ((eg_tk_grant_sent[i] || eg_tk_completion_sent[i] || eg_tk_data_sent[i]) &&
+          (tk_all_want_q[i].port != plan_port[i] || tk_all_want_q[i].tag != plan_tag[i])) begin
+        fail($sformatf("tracker %0d sent to port %0d tag %h, not port %0d tag %h", i,
+                       tk_all_want_q[i].port, tk_all_want_q[i].tag, plan_port[i], plan_tag[i]));
+      end
       if (eg_tk_grant_sent[i]) begin
         message_log[i].push_back(grant_of(tk_all_want_q[i].port, tk_all_want_q[i].tag));
         if (plan_send_data[i]) begin
@@ -634,11 +642,13 @@ module mkc_hn_tracker_harness
 
     task automatic request(int unsigned t, mkc_hn_op_e op, mkc_hn_port_t port, mkc_tag_t tag,
                            mkc_line_addr_t line, bit waiting);
-        int unsigned count;
+      int unsigned count;
       clear_records(t);
-      plan_op[t] = op;
-      line_q[t]  = line;
-      count      = allocs_issued[t];
+      plan_op[t]   = op;
+      plan_port[t] = port;
+      plan_tag[t]  = tag;
+      line_q[t]    = line;
+      count        = allocs_issued[t];
       alloc_queue.push_back('{tracker: t, op: op, port: port, tag: tag, waiting: waiting});
       while (allocs_issued[t] == count) begin
         @(posedge clk);
@@ -648,7 +658,7 @@ module mkc_hn_tracker_harness
 
     task automatic lookup(int unsigned t, bit hit, mkc_hn_way_t way, mkc_hn_presence_t presence,
                           bit exclusive, mkc_hn_presence_t targets);
-        int unsigned count;
+      int unsigned count;
       count = loads_issued[t];
       load_queue.push_back('{tracker: t, hit: hit, way: way, presence: presence, exclusive: exclusive,
                              targets: targets, victim: 1'b0, evict: 0, victim_line: '0,
@@ -661,7 +671,7 @@ module mkc_hn_tracker_harness
     task automatic lookup_victim(int unsigned t, mkc_hn_way_t way, int unsigned evict,
                                  mkc_line_addr_t victim_line, mkc_hn_presence_t victim_presence,
                                  bit victim_exclusive);
-        int unsigned count;
+      int unsigned count;
       count = loads_issued[t];
       clear_records(EVICT_BASE + evict);
       load_queue.push_back('{tracker: t, hit: 1'b0, way: way, presence: '0, exclusive: 1'b0,
@@ -673,7 +683,7 @@ module mkc_hn_tracker_harness
     endtask
 
     task automatic wait_free(int unsigned t);
-        int unsigned start;
+      int unsigned start;
       start = cycle;
       while (!freed[t] && cycle - start < FLOW_LIMIT) begin
         @(posedge clk);
@@ -685,7 +695,7 @@ module mkc_hn_tracker_harness
     endtask
 
     task automatic wait_cycles(int unsigned count);
-        repeat (count) @(posedge clk);
+      repeat (count) @(posedge clk);
     endtask
 
     function automatic void release_snoop(int unsigned t, bit dirty);
@@ -763,6 +773,19 @@ module mkc_hn_tracker_harness
         fail($sformatf("tracker %0d (%s) freed at %0d, expected within %0d of %s at %0d", t,
                        plan_op[t].name(), time_free[t], slack, what, event_time));
       end
+    endfunction
+
+    // The end point: the tracker frees within a few cycles of the flow's last event.
+    function automatic void check_end(int unsigned t, string what, int unsigned event_time);
+      if (!(event_time != 0 && freed[t] && time_free[t] > event_time &&
+            time_free[t] <= event_time + END_SLACK)) begin
+        fail($sformatf("tracker %0d (%s) %s: event at %0d, free at %0d", t, plan_op[t].name(),
+                       what, event_time, time_free[t]));
+      end
+    endfunction
+
+    function automatic int unsigned later(int unsigned first, int unsigned second);
+      return (first > second) ? first : second;
     endfunction
 
     function automatic void uniform(output mkc_fab_status_e status[2], output mkc_chi_state_e state[2],
@@ -877,6 +900,8 @@ module mkc_hn_tracker_harness
       line_q[t]        = '0;
       pending_q[t]     = '0;
       plan_op[t]       = HN_OP_READ_SHARED;
+      plan_port[t]     = NO_PORT;
+      plan_tag[t]      = '0;
       allocs_issued[t] = 0;
       loads_issued[t]  = 0;
       default_plan(t);

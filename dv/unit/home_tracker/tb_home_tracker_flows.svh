@@ -54,7 +54,7 @@
     check_data(t, FAB_OK, CHI_STATE_UC, 1'b1);
     check_logs(t, texts(read_of(line)), texts(), texts(update_of(line, way, agent(p), 1'b1)),
                texts());
-    check_order(t, "free after the acknowledge", time_ack[t], time_free[t]);
+    check_end(t, "free after the acknowledge", time_ack[t]);
   endtask
 
   task automatic flow_read_shared_owner(int unsigned t, int unsigned p, mkc_tag_t tag, bit dirty,
@@ -82,12 +82,14 @@
       check_logs(t, texts(write_of(line, 1'b0, 1'b0, 1'b0)), texts(),
                  texts(update_of(line, way, agent(p) | agent(q), 1'b0)), errors);
       check_order(t, "free after B", time_write_done[t], time_free[t]);
+      check_order(t, "free after the acknowledge", time_ack[t], time_free[t]);
+      check_end(t, "free after B and the acknowledge", later(time_ack[t], time_write_done[t]));
     end else begin
       check_logs(t, texts(read_of(line)), texts(), texts(update_of(line, way, agent(p), 1'b0)),
                  texts());
       check_order(t, "read after the snoop response", time_snoop_done[t], time_read[t]);
+      check_end(t, "free after the acknowledge", time_ack[t]);
     end
-    check_order(t, "free after the acknowledge", time_ack[t], time_free[t]);
   endtask
 
   task automatic flow_read_shared_shared(int unsigned t, int unsigned p, mkc_tag_t tag);
@@ -104,7 +106,7 @@
     check_data(t, FAB_OK, CHI_STATE_S, 1'b1);
     check_logs(t, texts(read_of(line)), texts(), texts(update_of(line, way, holders | agent(p), 1'b0)),
                texts());
-    check_order(t, "free after the acknowledge", time_ack[t], time_free[t]);
+    check_end(t, "free after the acknowledge", time_ack[t]);
   endtask
 
   task automatic flow_read_unique_miss(int unsigned t, int unsigned p, mkc_tag_t tag);
@@ -119,7 +121,7 @@
     check_data(t, FAB_OK, CHI_STATE_UC, 1'b1);
     check_logs(t, texts(read_of(line)), texts(), texts(update_of(line, way, agent(p), 1'b1)),
                texts());
-    check_order(t, "free after the acknowledge", time_ack[t], time_free[t]);
+    check_end(t, "free after the acknowledge", time_ack[t]);
   endtask
 
   // With every other holder in S the read goes out without waiting for the responses.
@@ -140,7 +142,7 @@
     check_logs(t, texts(read_of(line)), texts(), texts(update_of(line, way, agent(p), 1'b1)),
                texts());
     check_order(t, "read before the snoop responses", time_read[t], time_snoop_done[t]);
-    check_order(t, "free after the acknowledge", time_ack[t], time_free[t]);
+    check_end(t, "free after the acknowledge", time_ack[t]);
   endtask
 
   task automatic flow_read_unique_owner(int unsigned t, int unsigned p, mkc_tag_t tag, bit dirty);
@@ -164,7 +166,7 @@
                  texts());
       check_order(t, "read after the owner's response", time_snoop_done[t], time_read[t]);
     end
-    check_order(t, "free after the acknowledge", time_ack[t], time_free[t]);
+    check_end(t, "free after the acknowledge", time_ack[t]);
   endtask
 
   task automatic flow_clean_unique_holder(int unsigned t, int unsigned p, mkc_tag_t tag,
@@ -185,7 +187,7 @@
     if (with_others) begin
       check_order(t, "completion after the snoop responses", time_snoop_done[t], time_answer[t]);
     end
-    check_order(t, "free after the acknowledge", time_ack[t], time_free[t]);
+    check_end(t, "free after the acknowledge", time_ack[t]);
   endtask
 
   task automatic flow_clean_unique_nonholder(int unsigned t, int unsigned p, mkc_tag_t tag);
@@ -202,7 +204,7 @@
     check_data(t, FAB_OK, CHI_STATE_UC, 1'b1);
     check_logs(t, texts(read_of(line)), texts(), texts(update_of(line, way, agent(p), 1'b1)),
                texts());
-    check_order(t, "free after the acknowledge", time_ack[t], time_free[t]);
+    check_end(t, "free after the acknowledge", time_ack[t]);
   endtask
 
   task automatic flow_write_back_holder(int unsigned t, int unsigned p, mkc_tag_t tag,
@@ -225,7 +227,7 @@
                texts(grant_of(port_of(p), tag), completion_of(b_status)),
                texts(update_of(line, way, '0, 1'b0)), errors);
     check_order(t, "completion after B", time_write_done[t], time_answer[t]);
-    check_order(t, "free after the completion", time_answer[t], time_free[t]);
+    check_end(t, "free after the completion", time_answer[t]);
   endtask
 
   task automatic flow_evict_holder(int unsigned t, int unsigned p, mkc_tag_t tag);
@@ -242,7 +244,7 @@
     check_no_flits(t);
     check_logs(t, texts(), texts(completion_of(FAB_OK)), texts(update_of(line, way, agent(q), 1'b0)),
                texts());
-    check_order(t, "free after the completion", time_answer[t], time_free[t]);
+    check_end(t, "free after the completion", time_answer[t]);
   endtask
 
   task automatic flow_give_up_nonholder(int unsigned t, int unsigned p, mkc_tag_t tag,
@@ -257,7 +259,7 @@
     wait_free(t);
     check_no_flits(t);
     check_logs(t, texts(), texts(completion_of(FAB_OK)), texts(), texts());
-    check_order(t, "free after the completion", time_answer[t], time_free[t]);
+    check_end(t, "free after the completion", time_answer[t]);
   endtask
 
   // BRIDGE READS
@@ -275,7 +277,7 @@
     wait_free(t);
     check_data(t, FAB_OK, CHI_STATE_S, 1'b0);
     check_logs(t, dirty ? texts() : texts(read_of(line)), texts(), texts(), texts());
-    check_order(t, "free after the last flit", time_answer[t], time_free[t]);
+    check_end(t, "free after the last flit", time_answer[t]);
   endtask
 
   task automatic flow_bridge_read(int unsigned t, mkc_tag_t tag, mkc_hn_op_e op);
@@ -294,7 +296,7 @@
     wait_free(t);
     check_data(t, FAB_OK, CHI_STATE_S, 1'b0);
     check_logs(t, texts(read_of(line)), texts(), texts(), texts());
-    check_order(t, "free after the last flit", time_answer[t], time_free[t]);
+    check_end(t, "free after the last flit", time_answer[t]);
   endtask
 
   // BRIDGE WRITES
@@ -341,9 +343,9 @@
       check_order(t, "completion after the snoop responses", time_snoop_done[t], time_answer[t]);
     end
     if (memory.size() != 0) begin
-      check_order(t, "free after B", time_write_done[t], time_free[t]);
+      check_end(t, "free after B", time_write_done[t]);
     end else begin
-      check_order(t, "free after the acknowledge", time_ack[t], time_free[t]);
+      check_end(t, "free after the acknowledge", time_ack[t]);
     end
   endtask
 
@@ -378,6 +380,8 @@
                (dirty && b_status != FAB_OK) ?
                    texts(error_of(ERR_MEM_WRITE, NO_PORT, 1'b0, '0, 1'b0, '0)) : texts());
     check_order(t, "requester's read after the victim way is invalid", time_update[e], time_read[t]);
+    check_end(e, "free after the write or the invalidation",
+              dirty ? later(time_write_done[e], time_update[e]) : time_update[e]);
   endtask
 
   // MEMORY ERRORS AND POISON
@@ -437,7 +441,7 @@
       errors.push_back(error_of(EVT_MEM_POISON, IO_PORT, 1'b1, tag, 1'b0, '0));
     end
     check_logs(t, texts(read_of(line)), texts(), texts(), errors);
-    check_order(t, "free after the last flit", time_answer[t], time_free[t]);
+    check_end(t, "free after the last flit", time_answer[t]);
   endtask
 
   // TIMEOUTS
@@ -497,6 +501,8 @@
     if (!tk_in_answered_q[t] || time_ack[t] == 0) begin
       fail("requester of a snoop timeout was not answered");
     end
+    // The tag is reused while the late response is still missing.
+    flow_read_unique_miss((t + 1) % 8, p, tag);
     release_snoop(t, 1'b1);
     wait_free(t);
     // Every flit is a non-data error, no read follows the missing response, and the owner stays.
@@ -504,7 +510,7 @@
     check_logs(t, owner ? texts() : texts(read_of(line)), texts(),
                texts(update_of(line, way, agent(q), owner)),
                texts(error_of(ERR_SNP_TIMEOUT, port_of(p), 1'b1, tag, 1'b0, agent(q))));
-    check_order(t, "free after the late response", time_snoop_done[t], time_free[t]);
+    check_end(t, "free after the late response", time_snoop_done[t]);
     set_timeouts(64, 64, 256);
   endtask
 
@@ -522,13 +528,14 @@
     wait_error(t);
     check_window(t, "memory", time_read[t]);
     wait_still_busy(t, 100);
+    flow_read_shared_alone((t + 1) % 8, p, tag);
     release_memory(t);
     wait_free(t);
     // The late burst is dropped without a record, although it carries an error.
     check_data(t, FAB_NONDATA_ERR, CHI_STATE_S, 1'b1);
     check_logs(t, texts(read_of(line)), texts(), texts(update_of(line, way, '0, 1'b0)),
                texts(error_of(ERR_MEM_TIMEOUT, port_of(p), 1'b1, tag, 1'b0, '0)));
-    check_order(t, "free after the late R", time_read_done[t], time_free[t]);
+    check_end(t, "free after the late R", time_read_done[t]);
     set_timeouts(64, 64, 256);
   endtask
 
@@ -556,6 +563,8 @@
                texts(error_of(ERR_SNP_TIMEOUT, port_of(p), 1'b1, tag, 1'b0, agent(q))));
     check_order(t, "free after the late response", time_snoop_done[t], time_free[t]);
     check_order(t, "free after the acknowledge", time_ack[t], time_free[t]);
+    check_end(t, "free after the late response and the acknowledge",
+              later(time_snoop_done[t], time_ack[t]));
     set_timeouts(64, 64, 256);
   endtask
 
@@ -578,7 +587,7 @@
     check_data(t, FAB_OK, CHI_STATE_UC, 1'b1);
     check_logs(t, texts(read_of(line)), texts(), texts(update_of(line, way, agent(p), 1'b1)),
                texts(error_of(ERR_REQ_TIMEOUT, port_of(p), 1'b1, tag, 1'b0, '0)));
-    check_order(t, "free after the late acknowledge", time_ack[t], time_free[t]);
+    check_end(t, "free after the late acknowledge", time_ack[t]);
     set_timeouts(64, 64, 256);
   endtask
 
@@ -597,12 +606,14 @@
     if (!tk_in_answered_q[t] || tk_in_ack_expected_q[t]) begin
       fail("bridge write past its acknowledge still holds its tag");
     end
+    flow_bridge_write(WRITE_BASE + (t - WRITE_BASE + 1) % 8, tag, HN_OP_WR_FULL, '0, 1'b0, 1'b0,
+                      1'b1, 1'b0);
     release_memory(t);
     wait_free(t);
     check_logs(t, texts(write_of(line, 1'b0, 1'b0, 1'b1)),
                texts(grant_of(IO_PORT, tag), completion_of(FAB_OK)), texts(),
                texts(error_of(ERR_MEM_TIMEOUT, IO_PORT, 1'b1, tag, 1'b1, '0)));
-    check_order(t, "free after the late B", time_write_done[t], time_free[t]);
+    check_end(t, "free after the late B", time_write_done[t]);
     set_timeouts(64, 64, 256);
   endtask
 
@@ -642,7 +653,7 @@
                  texts(grant_of(port_of(p), tag), completion_of(FAB_NONDATA_ERR)),
                  texts(update_of(line, way, others, 1'b0)),
                  texts(error_of(ERR_MEM_TIMEOUT, port_of(p), 1'b1, tag, 1'b0, '0)));
-      check_order(t, "free after the late B", time_write_done[t], time_free[t]);
+      check_end(t, "free after the late B", time_write_done[t]);
     end
     set_timeouts(64, 64, 256);
   endtask
@@ -823,7 +834,7 @@
         messages = texts(grant_of(IO_PORT, tag));
         updates  = texts(update_of(line, way, '0, 1'b0));
         memory   = texts(write_of(line, 1'b1, 1'b0, 1'b0));
-        check_order(t, "free after B of the old line", time_write_done[t], time_free[t]);
+        check_end(t, "free after B of the old line", time_write_done[t]);
       end
       LINK_SNOOPING_CLEAN: begin
         messages = texts(grant_of(IO_PORT, tag));
@@ -834,13 +845,13 @@
         messages = texts(grant_of(IO_PORT, tag));
         updates  = texts(update_of(line, way, '0, 1'b0));
         memory   = texts(write_of(line, 1'b1, 1'b0, 1'b0));
-        check_order(t, "free after B of the old line", time_write_done[t], time_free[t]);
+        check_end(t, "free after B of the old line", time_write_done[t]);
       end
       LINK_COMPLETED_DIRTY, LINK_ABORTED_DIRTY: begin
         messages = texts(grant_of(IO_PORT, tag), completion_of(FAB_OK));
         updates  = texts(update_of(line, way, '0, 1'b0));
         memory   = texts(write_of(line, 1'b1, 1'b0, 1'b0));
-        check_order(t, "free after B of the old line", time_write_done[t], time_free[t]);
+        check_end(t, "free after B of the old line", time_write_done[t]);
       end
       LINK_COMPLETED_CLEAN: begin
         messages = texts(grant_of(IO_PORT, tag), completion_of(FAB_OK));
@@ -850,7 +861,7 @@
         messages = texts(grant_of(IO_PORT, tag), completion_of(FAB_OK));
         updates  = texts(update_of(line, way, '0, 1'b0));
         memory   = texts(write_of(line, 1'b0, 1'b1, 1'b0));
-        check_order(t, "free after B of the committed line", time_write_done[t], time_free[t]);
+        check_end(t, "free after B of the committed line", time_write_done[t]);
       end
     endcase
     check_logs(t, memory, messages, updates, texts());
