@@ -207,7 +207,10 @@ hold on its set.
 The way record differs from the hold. It is set at decide for the way the
 line occupies (a hit, or the new entry) and kept until the entry's tracker
 frees. It moves to the successor when the line is handed on. A freeing write
-(the last holder removed, or a bridge write's invalidation) clears it. The
+(the last holder removed, or a bridge write's invalidation) clears it. Every
+waiter keeps a copy, which each lookup of the line overwrites and a freeing
+write clears in the writer's direct successor. Copies held by waiters are left
+out of the victim test, because the entry ahead of them carries the record. The
 victim candidate of a set is a valid way that:
 
 * has no hold,
@@ -216,10 +219,19 @@ victim candidate of a set is a valid way that:
 * is not the line of a request in the hazard, read or correct stage (four
   full line compares per way).
 
+Two more kinds of way are neither free nor a victim for the item in compare:
+the ways the item ahead in decide takes in this cycle, whose holds are not set
+yet, and the ways a tracker wrote after the item's merge, whose holds have
+dropped while the merged entry is stale. The pipeline model of *Home protocol
+models* finds a broken filter or victim rule without either of them, and
+without the in-flight line test or the wait of the queue head below.
+
 Together the three tests find exactly the ways whose line has no transaction,
 entries written in the same cycle counted, without comparing every way's line
 against the whole CAM. Among the candidates the pick starts at
-the set's victim pointer, which advances past each victim. The pointer is an
+the set's victim pointer, which advances past each victim. A victim taken in
+decide moves the pointer that the items behind it in the correct and compare
+stages have read. The pointer is an
 approximation of least recently allocated, which *Mackerel home interface*,
 section "Ways and victims", allows. The pointers are held in flops
 (``SF_SETS`` x ``SF_WAY_W`` bits).
@@ -247,7 +259,9 @@ cycle in which the bank has no lookup. A full queue takes the bank from the
 lookup, which then holds in the hazard stage and lowers ``pl_in_ready_q``,
 until the head is written. A lookup merges every queued write to its set over
 its corrected ways, so a way that was just allocated is never seen as invalid
-and free. Writes to one way of one set are kept in order in the queue and the
+and free. The head is not written while a lookup of its set is in the read or
+correct stage, because that lookup's RAM output predates the write and its
+merge would no longer find the write in the queue. Writes to one way of one set are kept in order in the queue and the
 younger one wins the merge.
 
 With random sets, a request per cycle reads one bank and queues at most one
@@ -396,7 +410,7 @@ Snoop unit
 ``pl_sn_snoop`` arrives with the load. The unit pushes one entry (kind,
 tracker and line) into the queue of every target port and sets the pending
 bit of the tracker for each target. The queue heads go to the egress as
-``sn_eg_snoop_q``, so a snoop is at the port three cycles after decide.
+``sn_eg_snoop_q``, so a snoop is at the port two cycles after decide.
 ``sn_pl_ready_q`` is high while every queue has room for a snoop besides any
 already on its way, which holds the decide stage only when an agent returns
 credits slowly.
@@ -407,7 +421,17 @@ which tells the ingress that snoop data from that port is now wanted. Other
 snoop data is dropped in the ingress and logged. When every pending bit of a
 tracker is clear and any expected data is in (``dt_all_written``), the unit
 sends ``sn_tk_done`` with the dirty flag and the agents that kept S, one
-tracker per cycle.
+tracker per cycle. The round-robin pick over the trackers is registered, so
+``sn_tk_done`` leaves a flop two cycles after the last response or data row.
+
+A pending bit stays set until the agent's snoop data is written, so
+``sn_tk_pending_q`` names every agent whose response or data is missing. A
+response that names no open snoop to its agent, a SnpUnique response with
+shared set and a response with data from an agent that is not the unique owner
+are each reported as ``ERR_PROTOCOL`` of the agent's port. The unit has one
+error output per CPU port, because every port can answer in the same cycle.
+The link reset needs nothing here, because snoops sent for the bridge's
+transactions are completed and their data is dropped by the trackers.
 
 Data buffer
 ===========
@@ -461,12 +485,19 @@ The read port is shared by the egress and the memory port, round robin, with
 a ready to each. A read takes the RAM cycle and a decode cycle and returns
 ``dt_*_response_q`` two cycles after it is accepted, in request order per
 requester. A double-bit error sets the chunk's poison on the way out and a
-single-bit error is corrected. Both are reported once per row read, and chunks
-with no masked byte of a partial write are not checked.
+single-bit error is corrected. Both are reported once per row read, in the
+cycle of its response, and chunks with no masked byte of a partial write are
+not checked. A mask that cannot be corrected gives no chunk boundaries, so the
+whole row is then checked and poisoned.
 
-A merge read takes two read slots, the old row and then the new row, and
-returns new bytes over old with a full mask. A chunk is poisoned when it takes
-a byte from a poisoned chunk of either line.
+A merge read takes two read slots, the new row and then the old row, and
+returns new bytes over old with a full mask three cycles after it is accepted.
+The new row goes first so that its mask is known when the old row is decoded,
+and only old chunks that keep a byte are checked. The two rows report their
+errors in consecutive cycles. A chunk is poisoned when it takes a byte from a
+poisoned chunk of either line. The response registers hold the new row during
+the second slot, which is free of other responses because a merge leaves the
+next read slot empty.
 
 R bypass
 --------
@@ -480,16 +511,27 @@ sent from the buffer later. SECDED encoding of the beat is off this path.
 Memory port
 ===========
 
-Commands from ``tk_mem_command_q`` enter a queue of eight. A read goes to AR
-in the next cycle. A write goes to AW and asks the data buffer for its rows,
-and W follows from the read responses, with WSTRB from the mask for a partial
-write and all ones otherwise, and WUSER from the poison. The address is the
-line address shifted left by 6, the length 0 at 512 bits and 1 at 256 bits,
-INCR. R beats are registered into ``mem_all_r_q`` with their ID, beat and
-status, and the last beat gives ``mem_tk_read_done`` with the worst status of
-the burst. B gives ``mem_tk_write_done``. A response whose ID has no burst
-outstanding is logged as ``ERR_PROTOCOL`` with port 9 and dropped. The port
-keeps a busy bit per tracker to find these.
+Commands from ``tk_mem_command_q`` enter a read queue or a write queue of
+eight, each bypassed when empty, so a read goes to AR in the next cycle. A
+write goes to AW once there is room to remember its row reads, and those reads
+go to the data buffer in AW order. W follows from the read responses, with
+WSTRB from the mask for a partial write and all ones otherwise (a merge
+included), and WUSER from the poison, cleared for a chunk with no strobed byte.
+Row reads are issued only against free W slots (the W register and three
+entries behind it), so a response always finds room. W may be presented while
+its AW waits for ``mem_awready``, because a slave may wait for W before it
+takes AW. The address is the line address shifted left by 6, the length 0 at
+512 bits and 1 at 256 bits, INCR.
+
+``mem_rready`` and ``mem_bready`` are low in reset and high from cycle 1. R
+beats are registered into ``mem_all_r_q`` with their ID, beat and status, and
+the last beat gives ``mem_tk_read_done`` in the same cycle, with the worst
+status of the burst. At 256 bits the first beat's status and a beat bit are
+kept per tracker, because bursts of different IDs interleave. B gives
+``mem_tk_write_done``. The port keeps a read and a write busy bit per tracker,
+set when AR or AW is taken and cleared by the last R beat or the B. A response
+whose ID has no burst outstanding is dropped and logged as ``ERR_PROTOCOL``
+with port 9, on one event port for R and one for B.
 
 Ingress
 =======
@@ -523,9 +565,9 @@ and ``io_link_rst_n`` are both high.
 Egress
 ======
 
-For each port and channel the egress picks among what may go out and
-registers the pick, and the TX register drives the port a cycle later. The
-sources are:
+For each port and channel the egress picks among what may go out, formats
+the message and loads it into the channel's TX register, which drives the port
+in the next cycle. The sources are:
 
 .. list-table::
    :header-rows: 1
@@ -541,12 +583,33 @@ sources are:
    * - Data
      - R bypass, then want records through one data buffer read per cycle
 
-A pick over the want records is a round-robin pick over up to 132 bits per
-port, which is the reason it is registered. Every pick needs a credit of its
-port and channel. The credit counters of the I/O port are cleared while
-``io_link_rst_n`` is low. The sent pulses (``eg_tk_grant_sent``,
-``eg_tk_completion_sent``, ``eg_tk_data_sent``) are asserted in the pick
-cycle.
+Each request and response channel has a round-robin pick over the want
+records of its port and a second one over its sources. The pick, the tag mux
+and the formatting fit in one cycle from the want flops, so we register the
+pick only once, in the TX register. Every pick needs a credit of its port and
+channel. The credit counters of the I/O port are cleared while
+``io_link_rst_n`` is low, and its valid outputs are gated with it. The sent
+pulses (``eg_tk_grant_sent``, ``eg_tk_completion_sent``, ``eg_tk_data_sent``)
+are asserted in the pick cycle.
+
+The data channel is shared by all ports through the data buffer's one read
+port:
+
+* A round robin over every tracker with a data want picks one flit per cycle,
+  takes the data credit of its port and holds the pick in a register until the
+  buffer accepts the read. The flit header waits in a four-entry queue in read
+  order and meets its row when ``dt_eg_response_q`` returns it.
+* A flit with a non-data error reads nothing, because its row may never have
+  been written. It leaves from the pick register in a cycle in which its port
+  has no buffer response.
+* An R beat for a tracker that wants the bypass goes to its port's TX
+  register in the cycle it is at ``mem_all_r_q``, when the port has a credit
+  and neither of the above needs the register. The bypass has the port's
+  credit before the buffer pick.
+
+A buffer response or a waiting non-data flit for the I/O port that a link
+reset overtakes is marked and dropped, so nothing reaches the bridge without a
+credit it handed out after the link reset.
 
 Registers and errors
 ====================
@@ -625,19 +688,20 @@ these paths.
      - Target
    * - Bridge write request to grant
      - RX register (0), pick (1), hazard and tracker allocation (2), egress
-       pick (3), TX register (4), at the port (5)
-     - 5
+       pick into the TX register (3), at the port (4)
+     - 4
      - 6
    * - Request to its first snoop, grant or completion after a lookup
      - RX register (0), pick (1), hazard and bank read issued (2), RAM output
        register (3), correct (4), compare (5), decide with tracker and snoop
-       queue written (6), egress pick (7), TX register (8), at the port (9)
-     - 9
+       queue written (6), egress pick into the TX register (7), at the
+       port (8)
+     - 8
      - 9
    * - Last write data flit to completion, no snoop
-     - RX register (0), buffer write and tracker state (1), egress pick (2),
-       TX register (3), at the port (4)
-     - 4
+     - RX register (0), buffer write and tracker state (1), egress pick into
+       the TX register (2), at the port (3)
+     - 3
      - 4
    * - Request to AR, free line
      - as the lookup path to decide (6), memory command pick (7), AR
@@ -645,8 +709,8 @@ these paths.
      - 9
      - 9
    * - Memory R to the first data flit
-     - R register (0), bypass pick (1), TX register (2), at the port (3)
-     - 3
+     - R register (0), bypass pick into the TX register (1), at the port (2)
+     - 2
      - 4
    * - Failing memory response to ``irq``
      - R register (0), done event (1), tracker event register (2), holding
