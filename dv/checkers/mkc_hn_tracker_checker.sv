@@ -17,6 +17,8 @@ module mkc_hn_tracker_checker
   input logic                    pl_tk_sf_write_ready_q,
   input logic [NUM_TRACKERS-1:0] tk_all_free,
   input logic                    tk_in_link_clean,
+  input logic [NUM_TRACKERS-1:0] tk_in_data_expected_q,
+  input logic [NUM_TRACKERS-1:0] tk_in_ack_expected_q,
   input mkc_hn_mem_command_t     tk_mem_command_q,
   input logic                    mem_tk_ready,
   input mkc_hn_mem_done_t        mem_tk_read_done,
@@ -121,6 +123,19 @@ module mkc_hn_tracker_checker
     assert property (p_idle_wants_nothing)
     else $error("idle tracker %0d wants a message sent", i);
 
+    property p_expects_when_busy;
+      @(posedge clk) disable iff (!rst_n) tk_in_data_expected_q[i] || tk_in_ack_expected_q[i] |->
+        status[i].busy;
+    endproperty
+    assert property (p_expects_when_busy)
+    else $error("idle tracker %0d expects data or an acknowledge", i);
+
+    property p_one_data_source;
+      @(posedge clk) disable iff (!rst_n) !(tk_all_want_q[i].data && tk_all_want_q[i].data_bypass);
+    endproperty
+    assert property (p_one_data_source)
+    else $error("tracker %0d wants a flit from the buffer and from memory at once", i);
+
     property p_grant_wanted;
       @(posedge clk) disable iff (!rst_n) eg_tk_grant_sent[i] |-> tk_all_want_q[i].grant;
     endproperty
@@ -194,6 +209,8 @@ bind mkc_hn_tracker mkc_hn_tracker_checker #(
   .pl_tk_sf_write_ready_q (pl_tk_sf_write_ready_q),
   .tk_all_free            (tk_all_free),
   .tk_in_link_clean       (tk_in_link_clean),
+  .tk_in_data_expected_q  (tk_in_data_expected_q),
+  .tk_in_ack_expected_q   (tk_in_ack_expected_q),
   .tk_mem_command_q       (tk_mem_command_q),
   .mem_tk_ready           (mem_tk_ready),
   .mem_tk_read_done       (mem_tk_read_done),
