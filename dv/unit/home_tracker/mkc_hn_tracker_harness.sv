@@ -775,10 +775,11 @@ module mkc_hn_tracker_harness
       end
     endfunction
 
-    // The end point: the tracker frees within a few cycles of the flow's last event.
+    // The end point: the tracker frees within a few cycles of the flow's last event, or of its
+    // filter update when the update channel held that back.
     function automatic void check_end(int unsigned t, string what, int unsigned event_time);
       if (!(event_time != 0 && freed[t] && time_free[t] > event_time &&
-            time_free[t] <= event_time + END_SLACK)) begin
+            time_free[t] <= later(event_time, time_update[t]) + END_SLACK)) begin
         fail($sformatf("tracker %0d (%s) %s: event at %0d, free at %0d", t, plan_op[t].name(),
                        what, event_time, time_free[t]));
       end
@@ -919,6 +920,7 @@ module mkc_hn_tracker_harness
     // With one CPU port no other agent can hold a line, so the flows that need one are left out.
     run.flow_read_shared_alone(0, 0, 8'h10);
     run.flow_read_unique_miss(4, 0, 8'h14);
+    run.flow_read_unique_waiting(5, 1, 8'h19);
     run.flow_clean_unique_holder(0, 1, 8'h20, 1'b0);
     run.flow_write_back_holder(3, 0, 8'h23, FAB_OK);
     run.flow_write_back_holder(4, 1, 8'h24, FAB_DATA_ERR);

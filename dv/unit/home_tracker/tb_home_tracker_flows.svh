@@ -124,6 +124,28 @@
     check_end(t, "free after the acknowledge", time_ack[t]);
   endtask
 
+  // A request behind another transaction on its line does nothing until its lookup.
+  task automatic flow_read_unique_waiting(int unsigned t, int unsigned p, mkc_tag_t tag);
+    mkc_line_addr_t line;
+    mkc_hn_way_t    way;
+    line = fresh_line();
+    way  = any_way();
+    default_plan(t);
+    request(t, HN_OP_READ_UNIQUE, port_of(p), tag, line, 1'b1);
+    wait_cycles(40);
+    if (memory_log[t].size() != 0 || message_log[t].size() != 0 || update_log[t].size() != 0 ||
+        flit_count[t][0] != 0 || flit_count[t][1] != 0) begin
+      fail($sformatf("waiting request %0d acted before its lookup", t));
+    end
+    lookup(t, 1'b0, way, '0, 1'b0, '0);
+    wait_free(t);
+    check_data(t, FAB_OK, CHI_STATE_UC, 1'b1);
+    check_logs(t, texts(read_of(line)), texts(), texts(update_of(line, way, agent(p), 1'b1)),
+               texts());
+    check_order(t, "read after the lookup", time_load[t], time_read[t]);
+    check_end(t, "free after the acknowledge", time_ack[t]);
+  endtask
+
   // With every other holder in S the read goes out without waiting for the responses.
   task automatic flow_read_unique_shared(int unsigned t, int unsigned p, mkc_tag_t tag,
                                          bit from_holder);
