@@ -182,9 +182,17 @@ the read timeout deadlines. That arm is now taken one cycle late.
 ## Known issues
 
 Every failing test, missed target and part not yet run, a line and a reason each. Failing
-runs listed in `dv/known_failures.list` are reported as XFAIL and do not fail `make test`; the
-list is empty. No known issue corrupts data or hangs the bridge while the home keeps its
+runs listed in `dv/known_failures.list` are reported as XFAIL and do not fail `make test`. No
+known issue corrupts data or hangs the bridge while the home keeps its
 obligations in *Mackerel-IOCU interface*.
+
+Failing tests:
+
+- `top_w_ahead_of_aw_default` and `top_w_ahead_of_aw_small` (known failures). Every write
+  commits its own data, but W data never completes in the cycle its tag is allocated, so the
+  test's own check on that point fails. Line assembly merges the W beats of an op only after
+  the write splitter has issued it with its tag (*Mackerel-IOCU design*, section "Line assembly
+  and the write buffer"), so the point may not be reachable at all.
 
 Missed targets:
 
@@ -215,19 +223,30 @@ Not run or not proved:
 - The gate-level checks run on the netlist of the small configuration (97,307 cells). The
   default netlist (about 519,000 cells) would need about 13 GB to verilate, which this machine
   cannot spare beside a layout. The bound checkers and the tests that reach into RTL names
-  (RAM injection, the log overflow test) are left out of the gate-level build.
+  (RAM injection, the count presets and the reach counts of directed tests) are left out of
+  the gate-level build.
 - The two waived mutants (m013, m024) are argued in `dv/mutants/waivers.tsv`, not proved
   equivalent: an eqy run at the default size did not finish.
 
-Reachable code that no test hits (from `make coverage`):
+Reachable code that no test hit when `make coverage` last ran, each now the aim of a directed
+test that counts its hits in the bound checkers and fails without one:
 
 - A new operation's hazard lookup in the cycle a read that is the tail of its line leaves
-  (`mkc_oe_hazard_cam`).
+  (`mkc_oe_hazard_cam`), hit by `top_read_leave_lookup_*`.
 - A write line whose W data is complete in the cycle its tracker is allocated
-  (`mkc_wt_line`).
-- A fabric protocol error that names an in-range write tag (`mkc_containment`).
-- Saturation of the 32-bit `COUNTER` and the 16-bit stream error count, which need 2^32 and
-  65,536 events.
+  (`mkc_wt_line`), not hit by `top_w_ahead_of_aw_*` (see the failing tests above).
+- A fabric protocol error that names an in-range write tag (`mkc_containment`), hit by
+  `top_fabric_unexpected_write_tag_*`.
+- Saturation of the 32-bit `COUNTER` and the 16-bit stream error count, which would need 2^32
+  and 65,536 events. `top_count_saturation_*` presets both counts a few events below their
+  tops through a force on the RTL register, as the log overflow test does.
+
+Two untagged read ops of one burst arriving before the burst is picked for R were reached by
+no test, and a fault in that count (mutant m035) survived every random top-level run tried.
+`top_untagged_read_lines_*` now reaches it, and its small run catches m035 even with the read
+burst table's own assertion on that count removed.
+
+The coverage figures above were measured before these tests were added.
 
 Weaknesses found by reasoning or by a probe, not by a failing test:
 
@@ -239,9 +258,6 @@ Weaknesses found by reasoning or by a probe, not by a failing test:
 - The reference model cannot see when an unsent tracker became ready, so it accepts a wide
   window for unsent timeouts and their counters (for example 4 to 42 write timeouts in
   `top_rand_errors_late_mixed`).
-- No test has two untagged read ops of one burst arriving before the burst is picked for R. A
-  fault in that count survived every random top-level run tried; the read burst table's bound
-  checker would flag it, but no stimulus reaches it.
 - The containment unit takes about 123,000 cells, mostly the tracker-address multiplexer
   behind each error source that lets log records capture their line address at the event,
   and the fabric port about 60,000 with its ready-order queues. Both are larger than their
