@@ -208,8 +208,10 @@ The way record differs from the hold. It is set at decide for the way the
 line occupies (a hit, or the new entry) and kept until the entry's tracker
 frees. It moves to the successor when the line is handed on. A freeing write
 (the last holder removed, or a bridge write's invalidation) clears it. Every
-waiter keeps a copy, which each lookup of the line overwrites and a freeing
-write clears in the writer's direct successor. Copies held by waiters are left
+waiter keeps a copy, which each lookup of the line overwrites. A freeing write
+compares its line with every entry and clears the record of all entries on
+it, because a waiter can come to lead its chain without a lookup of its own
+when the waiters ahead of it are abandoned. Copies held by waiters are left
 out of the victim test, because the entry ahead of them carries the record. The
 victim candidate of a set is a valid way that:
 

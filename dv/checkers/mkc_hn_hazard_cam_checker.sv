@@ -33,6 +33,8 @@ module mkc_hn_hazard_cam_checker
   input mkc_line_addr_t          h_line,
   input logic                    write_valid,
   input logic [FLAT_W-1:0]       write_flat,
+  input logic                    write_freeing,
+  input mkc_line_addr_t          write_line,
   input logic                    d_fire,
   input logic                    d_give_up,
   input logic                    d_hold,
@@ -63,6 +65,26 @@ module mkc_hn_hazard_cam_checker
   logic second_holder;
   logic victim_busy;
   logic hold_taken;
+  logic freed_line_q;
+  mkc_line_addr_t freed_line_addr_q;
+  logic freed_record;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freed_line_q      <= 1'b0;
+      freed_line_addr_q <= '0;
+    end else begin
+      freed_line_q      <= write_valid && write_freeing;
+      freed_line_addr_q <= write_line;
+    end
+  end
+
+  always_comb begin
+    freed_record = 1'b0;
+    for (int unsigned e = 0; e < NUM_TRACKERS; e++) begin
+      if (busy[e] && entry_q[e].record && line_q[e] == freed_line_addr_q) freed_record = 1'b1;
+    end
+  end
 
   always_comb begin
     second_holder = 1'b0;
@@ -117,6 +139,13 @@ module mkc_hn_hazard_cam_checker
   assert property (p_hold_unique)
   else $error("way held by two trackers");
 
+  // Every entry on a line, waiters included, loses its way record when the line leaves its way.
+  property p_freeing_write_clears_line;
+    @(posedge clk) disable iff (!rst_n) freed_line_q |-> !freed_record;
+  endproperty
+  assert property (p_freeing_write_clears_line)
+  else $error("way record left on a line after its freeing write");
+
   property p_write_from_busy;
     @(posedge clk) disable iff (!rst_n) write_valid |-> busy[write_flat];
   endproperty
@@ -141,6 +170,8 @@ bind mkc_hn_hazard_cam mkc_hn_hazard_cam_checker #(
   .h_line        (h_line),
   .write_valid   (write_valid),
   .write_flat    (write_flat),
+  .write_freeing (write_freeing),
+  .write_line    (write_line),
   .d_fire        (d_fire),
   .d_give_up     (d_give_up),
   .d_hold        (d_hold),

@@ -51,6 +51,7 @@ module mkc_hn_hazard_cam
   input  logic                    write_valid,     // filter update taken
   input  logic [FLAT_W-1:0]       write_flat,
   input  logic                    write_freeing,   // the way is written invalid
+  input  mkc_line_addr_t          write_line,
 
   // RELEASE PICK
   input  logic                    pick_enable,
@@ -110,6 +111,8 @@ module mkc_hn_hazard_cam
   logic                      victim_match;
   logic                      decide_match;
   logic                      h_write;
+  logic                      h_write_line;
+  logic [N-1:0]              write_line_match;
   logic                      n_waiting;
   flat_t                     n_pred;
   logic                      n_record;
@@ -220,7 +223,7 @@ module mkc_hn_hazard_cam
     end else if (!tail_hit) begin
       n_record = 1'b0;
     end
-    if (tail_hit && write_valid && write_freeing && write_flat == tail_flat) begin
+    if (h_write_line) begin
       n_record = 1'b0;
     end
     if (decide_match) begin
@@ -230,6 +233,18 @@ module mkc_hn_hazard_cam
   end
 
   assign h_wait = h_compare & n_waiting;
+
+  // FREEING WRITES
+  // A freeing write clears the record of every entry on its line, waiters included, because a
+  // waiter can come to lead its chain without a lookup of its own when the waiters ahead of it
+  // are abandoned.
+  assign h_write_line = write_valid & write_freeing & (write_line == h_line);
+
+  always_comb begin
+    for (int unsigned e = 0; e < N; e++) begin
+      write_line_match[e] = write_valid & write_freeing & (line_q[e] == write_line);
+    end
+  end
 
   // RELEASES
   // A waiter goes when its predecessor frees. Behind an unlinked waiter, it goes only when
@@ -290,7 +305,6 @@ module mkc_hn_hazard_cam
     for (int unsigned e = 0; e < N; e++) begin
       logic self_decide;
       logic self_write;
-      logic pred_write;
       logic self_h;
       logic evict_create;
 
@@ -299,7 +313,6 @@ module mkc_hn_hazard_cam
       self_h       = h_write && h_flat == flat_t'(e);
       self_decide  = d_fire && d_flat == flat_t'(e);
       self_write   = write_valid && write_flat == flat_t'(e);
-      pred_write   = write_valid && entry_q[e].waiting && entry_q[e].pred == write_flat;
       evict_create = d_evict && d_evict_flat == flat_t'(e);
 
       // chain
@@ -327,19 +340,14 @@ module mkc_hn_hazard_cam
       end
 
       // way record
-      // A lookup that finds its line gone clears the copies of its waiters as well, because
-      // a freeing write clears only the writer's own record and its successor's.
       if (d_fire && same_line_q[e] && !self_decide) begin
         entry_d[e].record = d_record;
         entry_d[e].way    = d_way;
       end
       if (self_write) begin
         entry_d[e].hold = 1'b0;
-        if (write_freeing) begin
-          entry_d[e].record = 1'b0;
-        end
       end
-      if (pred_write && write_freeing) begin
+      if (write_line_match[e]) begin
         entry_d[e].record = 1'b0;
       end
 

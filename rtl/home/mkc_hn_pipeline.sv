@@ -359,6 +359,7 @@ module mkc_hn_pipeline
     .write_valid   (write_taken),
     .write_flat    (write_flat),
     .write_freeing (~tk_pl_sf_write_q.entry_valid),
+    .write_line    (tk_pl_sf_write_q.line_addr),
     .pick_enable   (pick_enable),
     .pick_valid    (pick_valid),
     .pick_flat     (pick_flat),
