@@ -256,7 +256,7 @@ change one way without reading the set first.
 
 In a cycle each bank does one read or one write. The lookup in the hazard
 stage has the bank unless the bank's queue is full. Update writes wait in the
-bank's queue (``SF_QUEUE_DEPTH``, 4 entries) and the head is written in every
+bank's queue (``SF_QUEUE_DEPTH``, 12 entries) and the head is written in every
 cycle in which the bank has no lookup. A full queue takes the bank from the
 lookup, which then holds in the hazard stage and lowers ``pl_in_ready_q``,
 until the head is written. A lookup merges every queued write to its set over
@@ -268,7 +268,12 @@ younger one wins the merge.
 
 With random sets, a request per cycle reads one bank and queues at most one
 write, so each bank sees half an access per cycle on average and its queue
-drains in the cycles it has no lookup.
+drains in the cycles it has no lookup. The average hides runs of lookups to
+one bank, during which its queue cannot drain while the writes of earlier
+lookups to it keep arriving. With four entries such a run filled a queue and
+held a lookup about once in 2,000 requests, so the queues have twelve. Over 40
+seeds of the throughput test no lookup waited and no queue held more than
+seven writes.
 
 After reset the pipeline writes every way invalid, one set per bank per cycle,
 and raises ``pl_in_init_done_q`` when it is done. The ingress hands out no
@@ -664,7 +669,7 @@ RAMs and state
      - Flops
      -
    * - Bank write queues
-     - 4 x 4 entries of 63 bits
+     - 4 x 12 entries of 63 bits
      - Flops
      -
 

@@ -20,7 +20,7 @@ package mkc_home_pkg;
   localparam int unsigned SF_WAY_W = $clog2(MAX_SF_WAYS);
   localparam int unsigned SF_BANKS = 4;  // banks by the two low set bits
   localparam int unsigned SF_BANK_W = 2;
-  localparam int unsigned SF_QUEUE_DEPTH = 4;  // update writes waiting per bank
+  localparam int unsigned SF_QUEUE_DEPTH = 12;  // update writes waiting per bank
   localparam int unsigned SNOOP_QUEUE_DEPTH = 8;  // snoops waiting per CPU port
 
   // CREDITS
