@@ -126,6 +126,23 @@ module tb_home_pipeline
   int          stall_left = 0;
   int          generator_enable = 0;
 
+  // DIRECTED RACES
+  // Scripted requests and the update writes can be held until a given cycle, and the snoop
+  // queues can be made full for a span of cycles, to line a race up with a stage.
+  localparam longint NEVER = 64'h3fff_ffff_ffff_ffff;
+  longint      write_release_at = 0;
+  longint      stall_from = 0;
+  longint      stall_until = 0;
+  logic        write_taken_now;
+  int          race_flat = -1;       // tracker of the request on race_mine
+  mkc_line_addr_t race_mine = '1;    // line of the request that must not take the way
+  mkc_line_addr_t race_line = '1;    // line whose write or lookup makes the race
+  int          races = 0;            // times the race reached its stage
+  int          race_write_stage;     // stage of the request on race_mine when race_line is written
+  logic [SF_BANKS-1:0] bank_head_waits;
+  int          bank_level [SF_BANKS];
+  int          peak_level = 0;       // deepest bank queue since the last clear
+
   task automatic fail(string message);
     errors++;
     if (errors <= 20) begin
@@ -151,6 +168,8 @@ module tb_home_pipeline
   logic             tk_saw_miss [N];    // its line missed at some time since it arrived
   int               tk_reserved_set [N];
   int               tk_reserved_way [N];
+  int               tk_load_way [N];     // way and victim of the last load
+  logic             tk_load_victim [N];
   mkc_hn_sf_write_t write_fifo [$];
   int               home_pool [$];
   int               io_write_pool [$];
@@ -538,6 +557,8 @@ module tb_home_pipeline
     if (pl_sn_snoop.valid) snoops++;
 
     // tracker plan
+    tk_load_way[flat]    = int'(load.way);
+    tk_load_victim[flat] = load.victim;
     plan_write(flat, load.hit, int'(load.way));
     tk_loaded_once[flat] = 1'b1;
     if (load.victim) begin
@@ -618,6 +639,7 @@ module tb_home_pipeline
       cycle++;
       if (sn_pl_ready_q) progress++;
       taken_now = in_pl_request_q.valid && pl_in_ready_q;
+      write_taken_now = tk_pl_sf_write_q.valid && pl_tk_sf_write_ready_q;
 `ifdef HPIPE_TRACE
       trace_cycle();
 `endif
@@ -662,6 +684,8 @@ module tb_home_pipeline
         tk_hold_for[taken_flat]    = next_hold_for;
         tk_loaded_once[taken_flat] = 1'b0;
         tk_gave_up[taken_flat]     = 1'b0;
+        tk_load_way[taken_flat]    = -1;
+        if (in_pl_request_q.line_addr == race_mine) race_flat = taken_flat;
         issued++;
         taken_count++;
       end
@@ -701,8 +725,21 @@ module tb_home_pipeline
     else give_ups_way++;
   endtask
 
+  // A bank head that could be written but waits for a lookup of its set in read or correct.
+  for (genvar b = 0; b < SF_BANKS; b++) begin : g_head_wait
+    assign bank_head_waits[b] = u_dut.g_bank[b].u_bank.head_valid
+                              && !u_dut.g_bank[b].u_bank.init_valid
+                              && !u_dut.g_bank[b].u_bank.lookup_valid
+                              && u_dut.g_bank[b].u_bank.head_blocked;
+    assign bank_level[b] = int'(u_dut.g_bank[b].u_bank.level_q);
+  end
+
   // Forwarding and full queues are seen inside the pipeline, for the counts only.
   task automatic count_internal();
+    count_race();
+    for (int b = 0; b < SF_BANKS; b++) begin
+      if (bank_level[b] > peak_level) peak_level = bank_level[b];
+    end
     if (u_dut.c_q.item.valid && !u_dut.stall && |u_dut.bank_forward_hit[u_dut.c_bank]) begin
       forwards++;
     end
@@ -710,6 +747,39 @@ module tb_home_pipeline
         && u_dut.bank_full_q[u_dut.h_bank]) begin
       full_holds++;
     end
+  endtask
+
+  // Each race is counted in the cycle it reaches the stage it needs.
+  task automatic count_race();
+    mkc_line_addr_t race_write_line = tk_pl_sf_write_q.line_addr;
+    logic           in_read = u_dut.r_q.item.valid && u_dut.r_q.item.line_addr == race_mine;
+    logic           in_correct = u_dut.c_q.item.valid && u_dut.c_q.item.line_addr == race_mine;
+    case (test)
+      "race_drain": begin
+        if ((in_read || in_correct) && bank_head_waits[set_of(race_mine) % SF_BANKS]) begin
+          races++;
+        end
+      end
+      "race_dirty": begin
+        if (write_taken_now && race_write_line == race_line && !tk_pl_sf_write_q.entry_valid) begin
+          if (in_read) race_write_stage = 1;
+          else if (in_correct) race_write_stage = 2;
+          else if (u_dut.m_q.item.valid && u_dut.m_q.item.line_addr == race_mine) begin
+            race_write_stage = 3;
+          end
+          if (in_correct && !u_dut.stall) races++;
+        end
+      end
+      "race_flight": begin
+        if (u_dut.m_q.item.valid && u_dut.m_q.item.line_addr == race_mine) begin
+          for (int i = 0; i < 3; i++) begin
+            if (u_dut.flight_valid[i] && u_dut.flight_line[i] == race_line) races++;
+          end
+        end
+      end
+      default: begin
+      end
+    endcase
   endtask
 
 `ifdef HPIPE_TRACE
@@ -800,6 +870,7 @@ module tb_home_pipeline
 
   // DRIVERS
   mkc_hn_request_t scripted [$];
+  longint          scripted_at [$];  // cycle from which each scripted request may go
 
   function automatic mkc_line_addr_t random_line();
     int set;
@@ -882,7 +953,7 @@ module tb_home_pipeline
         have = 1'b0;
         next_hold_for = -1;
         if (scripted.size() != 0) begin
-          if (scripted[0].valid) begin
+          if (scripted[0].valid && cycle >= scripted_at[0]) begin
             request = scripted[0];
             have = 1'b1;
           end
@@ -892,7 +963,10 @@ module tb_home_pipeline
         end
         if (have && take_tracker(request)) begin
           in_pl_request_q = request;
-          if (scripted.size() != 0) void'(scripted.pop_front());
+          if (scripted.size() != 0) begin
+            void'(scripted.pop_front());
+            void'(scripted_at.pop_front());
+          end
           next_hold_for = script_hold_for;
           script_hold_for = -1;
         end
@@ -933,7 +1007,13 @@ module tb_home_pipeline
         endcase
       end
       tk_all_free = free_next;
-      tk_pl_sf_write_q = (write_fifo.size() != 0) ? write_fifo[0] : '0;
+      // an offer not yet taken stays, whatever the hold
+      if (write_fifo.size() != 0
+          && (cycle >= write_release_at || (tk_pl_sf_write_q.valid && !write_taken_now))) begin
+        tk_pl_sf_write_q = write_fifo[0];
+      end else begin
+        tk_pl_sf_write_q = '0;
+      end
 
       // snoop queue room
       if (stall_left > 0) begin
@@ -941,7 +1021,7 @@ module tb_home_pipeline
       end else if ($urandom_range(999) < p_stall) begin
         stall_left = $urandom_range(1, 6);
       end
-      sn_pl_ready_q = (stall_left == 0);
+      sn_pl_ready_q = (stall_left == 0) && !(cycle >= stall_from && cycle < stall_until);
     end
   end
 
@@ -1006,6 +1086,7 @@ module tb_home_pipeline
     requests++;
     script_hold_for = hold_for;
     scripted.push_back(request);
+    scripted_at.push_back(0);
     while (scripted.size() != 0) @(posedge clk);
     @(posedge clk);
   endtask
@@ -1120,6 +1201,182 @@ module tb_home_pipeline
     if (victims < 8) fail("the ReadShared never evicted once the holders ended");
   endtask
 
+  // DIRECTED: PIPELINE RACES
+  // The counterexamples of the pipeline protocol model, each lined up in a fresh set of its
+  // own over a range of offsets. Lines are tagged by case, round and way.
+  function automatic mkc_line_addr_t race_line_of(int set, int round, int index);
+    return {STORED_TAG_W'(1000 * round + index + 1), SET_BITS'(set)};
+  endfunction
+
+  // Every way of the set is given a line, held by nobody.
+  task automatic fill_set(int set, int round, int ways);
+    for (int w = 0; w < ways; w++) begin
+      issue(HN_OP_READ_SHARED, 0, race_line_of(set, round, w), -1);
+    end
+    wait_idle();
+    for (int w = 0; w < ways; w++) begin
+      if (golden_way(race_line_of(set, round, w)) != w) begin
+        fail($sformatf("set %0d line %0d not in way %0d after the fill", set, w, w));
+      end
+    end
+  endtask
+
+  // Scripted requests that go in consecutive cycles from the cycle given.
+  task automatic issue_at(mkc_hn_op_e op, mkc_hn_port_t port, mkc_line_addr_t line_addr,
+                          longint at);
+    mkc_hn_request_t request = '0;
+    request.valid     = 1'b1;
+    request.op        = op;
+    request.port      = port;
+    request.line_addr = line_addr;
+    requests++;
+    scripted.push_back(request);
+    scripted_at.push_back(at);
+  endtask
+
+  task automatic wait_scripted();
+    while (scripted.size() != 0) @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  task automatic check_race_way(int round, int way, string what);
+    if (race_flat < 0 || tk_load_way[race_flat] < 0) begin
+      fail($sformatf("round %0d: the racing request was never loaded", round));
+    end else if (tk_load_way[race_flat] == way) begin
+      fail($sformatf("round %0d: tracker %0d took way %0d, %s", round, race_flat, way, what));
+    end
+  endtask
+
+  // a. A's update is queued and its head would be written while B reads the set. B takes A's
+  //    way only if the write leaves the queue before B merges.
+  task automatic run_race_drain();
+    longint base;
+    int     set;
+    int     a_flat;
+    int     round = 0;
+    for (int offset = -2; offset <= 2; offset++) begin
+      for (int repeat_index = 0; repeat_index < 4; repeat_index++) begin
+        set = (37 * round + 5) % SF_SETS;
+        write_release_at = NEVER;
+        issue(HN_OP_READ_SHARED, 0, race_line_of(set, round, 0), -1);
+        repeat (12) @(posedge clk);
+        a_flat = last_taken(race_line_of(set, round, 0));
+        if (a_flat < 0 || tk_state[a_flat] != TK_WRITING) begin
+          fail($sformatf("round %0d: A's update is not waiting", round));
+        end
+        #1;
+        base = cycle + 2;
+        race_line = race_line_of(set, round, 0);
+        race_mine = race_line_of(set, round, 1);
+        issue_at(HN_OP_READ_SHARED, 1, race_mine, base);
+        write_release_at = base + longint'(offset);
+        wait_scripted();
+        wait_idle();
+        check_race_way(round, int'(tk_write[a_flat].way), "which A allocated");
+        race_flat = -1;
+        race_mine = '1;
+        round++;
+      end
+    end
+    write_release_at = 0;
+  endtask
+
+  // b. A bridge write of a line in a full set invalidates its way in the cycle B, an allocating
+  //    request of the set, merges. A snoop stall then keeps B in compare after A has freed, so
+  //    only the ways written since the merge stand between B and a stale victim.
+  task automatic run_race_dirty();
+    longint base;
+    int     set;
+    int     round = 0;
+    for (int offset = 1; offset <= 3; offset++) begin
+      for (int stall = 0; stall <= 4; stall += 2) begin
+        set = (41 * round + 3) % SF_SETS;
+        fill_set(set, round, SF_WAYS);
+        // A holds line 0 with its write queued behind the lookup
+        write_release_at = NEVER;
+        issue(HN_OP_WR_FULL, IO_PORT, race_line_of(set, round, 0), -1);
+        repeat (12) @(posedge clk);
+        #1;
+        base = cycle + 2;
+        race_line = race_line_of(set, round, 0);
+        race_mine = race_line_of(set, round, SF_WAYS);
+        // C snoops line 1 ahead of B, so a stall holds B in compare
+        issue_at(HN_OP_READ_UNIQUE, 1, race_line_of(set, round, 1), base);
+        issue_at(HN_OP_READ_SHARED, 2 % NUM_CPU_PORTS, race_mine, base);
+        write_release_at = base + 1 + longint'(offset);
+        stall_from  = base + 4;
+        stall_until = base + 4 + longint'(stall);
+        race_write_stage = 0;
+        wait_scripted();
+        wait_idle();
+        // A write before the merge leaves the way free in B's view, and B may allocate it.
+        if (race_write_stage >= 2) begin
+          check_race_way(round, 0, "which A emptied after B's merge");
+        end else if (race_flat >= 0 && tk_load_victim[race_flat] && tk_load_way[race_flat] == 0)
+            begin
+          fail($sformatf("round %0d: tracker %0d took way 0 as a victim after A emptied it",
+                         round, race_flat));
+        end
+        race_flat = -1;
+        race_mine = '1;
+        round++;
+      end
+    end
+    write_release_at = 0;
+    stall_from  = 0;
+    stall_until = 0;
+  endtask
+
+  // c. Two allocating misses to one set in consecutive cycles, with free ways and then with
+  //    victims only.
+  task automatic run_race_adjacent();
+    int set;
+    int first;
+    int second;
+    for (int round = 0; round < 16; round++) begin
+      set = (43 * round + 7) % SF_SETS;
+      if (round >= 8) fill_set(set, round, SF_WAYS);
+      else if (round % 2 == 1) fill_set(set, round, round % SF_WAYS);
+      #1;
+      issue_at(HN_OP_READ_SHARED, 1, race_line_of(set, round, SF_WAYS), cycle + 2);
+      issue_at(HN_OP_READ_UNIQUE, 2 % NUM_CPU_PORTS, race_line_of(set, round, SF_WAYS + 1),
+               cycle + 2);
+      wait_scripted();
+      first  = last_taken(race_line_of(set, round, SF_WAYS));
+      second = last_taken(race_line_of(set, round, SF_WAYS + 1));
+      if (first >= 0 && second >= 0 && tk_taken_at[second] == tk_taken_at[first] + 1) races++;
+      race_flat = second;
+      repeat (12) @(posedge clk);
+      check_race_way(round, tk_load_way[first], "which the miss a cycle ahead took");
+      race_flat = -1;
+      wait_idle();
+    end
+  endtask
+
+  // d. A full set, and a request for line 0 in hazard, read or correct while C, a miss of the
+  //    set, compares. The set's pointer is at way 0, so line 0 is the first candidate.
+  task automatic run_race_flight();
+    int set;
+    int round = 0;
+    for (int lag = 1; lag <= 3; lag++) begin
+      for (int repeat_index = 0; repeat_index < 3; repeat_index++) begin
+        set = (47 * round + 11) % SF_SETS;
+        fill_set(set, round, SF_WAYS);
+        #1;
+        race_line = race_line_of(set, round, 0);
+        race_mine = race_line_of(set, round, SF_WAYS);
+        issue_at(HN_OP_READ_SHARED, 1, race_mine, cycle + 2);
+        issue_at(HN_OP_RD_SNAPSHOT, IO_PORT, race_line, cycle + 2 + longint'(lag));
+        wait_scripted();
+        wait_idle();
+        check_race_way(round, 0, "whose line was in flight");
+        race_flat = -1;
+        race_mine = '1;
+        round++;
+      end
+    end
+  endtask
+
   // MODEL RESET
   // Everything in flight is dropped, and the pipeline clears the filter again.
   task automatic model_reset();
@@ -1127,6 +1384,7 @@ module tb_home_pipeline
     io_write_pool.delete();
     write_fifo.delete();
     scripted.delete();
+    scripted_at.delete();
     expect_sec.delete();
     expect_ded.delete();
     for (int t = 0; t < int'(N); t++) begin
@@ -1138,6 +1396,8 @@ module tb_home_pipeline
       tk_gave_up[t]       = 1'b0;
       tk_reserved_set[t]  = -1;
       tk_reserved_way[t]  = -1;
+      tk_load_way[t]      = -1;
+      tk_load_victim[t]   = 1'b0;
       if (t < int'(HOME_TRACKERS)) home_pool.push_back(t);
       else if (t < int'(EVICT_BASE)) io_write_pool.push_back(t);
     end
@@ -1206,10 +1466,12 @@ module tb_home_pipeline
     start_cycle   = cycle;
     start_taken   = taken_count;
     start_victims = victims;
+    peak_level    = 0;
     repeat (measure) @(posedge clk);
     rate = real'(taken_count - start_taken) / real'(cycle - start_cycle);
     $display("RESULT home_pipeline_throughput requests_per_cycle=%0.4f (%0d in %0d cycles)", rate,
              taken_count - start_taken, cycle - start_cycle);
+    $display("RESULT deepest bank queue %0d of %0d", peak_level, SF_QUEUE_DEPTH);
     if (rate < 1.0) fail($sformatf("pipeline takes %0.4f requests per cycle, target 1", rate));
     if (victims != start_victims) fail("a victim was taken during the measurement");
     requests = issued;
@@ -1260,6 +1522,19 @@ module tb_home_pipeline
       run_victim();
     end else if (test == "reset") begin
       run_resets();
+    end else if (test.substr(0, 4) == "race_") begin
+      requests = 0;
+      p_fail   = 0;
+      p_long   = 0;
+      p_stall  = 0;
+      lat_max  = 0;
+      if (test == "race_drain") run_race_drain();
+      else if (test == "race_dirty") run_race_dirty();
+      else if (test == "race_adjacent") run_race_adjacent();
+      else if (test == "race_flight") run_race_flight();
+      else fail($sformatf("unknown test %s", test));
+      $display("RESULT home_pipeline_%s races=%0d", test, races);
+      if (races == 0) fail("the race never reached its stage");
     end else begin
       generator_enable = 1;
       if (test == "throughput") begin
