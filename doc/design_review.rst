@@ -282,8 +282,11 @@ exists yet. Each is planned and has not been run.
        one-port banks and writes winning, alternating allocating misses reach
        0.8 requests per cycle and random ones about 0.67, short of one per
        cycle.
-     - Four banks by the two low set bits, update writes queued per bank and
-       written in free cycles, lookups forwarded from the queue.
-     - Planned, not yet run: directed test ``home_h5_alloc_throughput``
-       (allocating misses over random sets, reporting requests per cycle),
-       and the pipeline model ``home_pipeline`` of ``make model``
+     - Four banks by the two low set bits, update writes queued per bank
+       (twelve deep) and written in free cycles, lookups forwarded from the
+       queue.
+     - Runs ``home_pipeline_h5_throughput_default`` and
+       ``home_pipeline_h5_throughput_2_default`` (allocating misses over
+       random sets, reporting requests per cycle and the deepest bank queue).
+       Planned, not yet run: the pipeline model ``home_pipeline`` of
+       ``make model``
