@@ -37,7 +37,7 @@ module tb_home_pipeline
 
   // DUT
   logic                    clk = 1'b0;
-  logic                    rst_n = 1'b0;
+  logic                    rst_n = 1'b1;
   mkc_hn_request_t         in_pl_request_q;
   logic                    pl_in_ready_q;
   logic                    pl_in_init_done_q;
@@ -52,6 +52,10 @@ module tb_home_pipeline
   mkc_hn_err_event_t       pl_rg_err [PL_ERR_PORTS];
 
   always #5 clk = ~clk;
+
+  // The reset falls after time zero, so the asynchronous resets act before the first clock edge
+  // instead of leaving the random initial state in place for it.
+  initial #1 rst_n = 1'b0;
 
   mkc_hn_pipeline #(
     .NUM_CPU_PORTS     (NUM_CPU_PORTS),
