@@ -490,6 +490,13 @@ module tb_home_ingress
 
   task automatic tracker_step(int t);
     if (trk[t].phase == 0) return;
+
+    // The home sends the bridge no grant or completion from the link reset on, so a
+    // bridge tracker that would do so waits for the abort.
+    if (trk[t].port == IO && link_down && !trk[t].abandoned &&
+        (trk[t].phase == 2 || trk[t].phase == 4) && trk[t].timer == 0) begin
+      return;
+    end
     if (trk[t].timer > 0) begin
       trk[t].timer--;
       return;
@@ -742,6 +749,8 @@ module tb_home_ingress
         if (lane == RD_LANE) q.opcode = mkc_fab_op_e'(3'($urandom_range(7, 2)));
         else q.opcode = mkc_fab_op_e'(chance(40) ? 3'($urandom_range(1)) : 3'($urandom_range(7, 5)));
       end
+      if ($test$plusargs("pooltrace")) $display("cyc %0d send lane %0d tag %0d res %0d opcode %0d state %0d",
+                                                cycle, lane, s.tag, s.reserved, q.opcode, r.state);
       if (lane == RD_LANE) begin
         io_rxreq_rd_valid = 1'b1;
         io_rxreq_rd       = q;
@@ -809,6 +818,8 @@ module tb_home_ingress
           ack_flight[p].push_back(a);
         end
         if (p == IO) begin
+          if ($test$plusargs("pooltrace")) $display("cyc %0d ack port %0d tag %0d bad %0d", cycle, p,
+                                                    a.tag, a.bad);
           io_rxrsp_valid  = 1'b1;
           io_rxrsp.commit = 1'($urandom);
           io_rxrsp.tag    = 8'(a.tag);
@@ -874,6 +885,8 @@ module tb_home_ingress
                                       poison: f.poison});
         end
         if (p == IO) begin
+          if ($test$plusargs("pooltrace")) $display("cyc %0d flit port %0d tracker %0d tag %0d beat %0d",
+                                                    cycle, p, f.tracker, f.tag, f.beat);
           io_rxdat_valid      = 1'b1;
           io_rxdat.tag        = 8'(f.tag);
           io_rxdat.beat       = 1'(f.beat);
@@ -1134,6 +1147,7 @@ module tb_home_ingress
       port = (in_pl_request_q.port == IO_PORT) ? IO : int'(in_pl_request_q.port);
       t    = flat_of(in_pl_request_q.id);
       tag  = in_pl_request_q.tag;
+      if ($test$plusargs("pooltrace")) $display("cyc %0d slot port %0d tag %0d on %0d", cycle, port, tag, t);
       if (port == IO && link_down) begin
         tracker_start(t, port, tag, in_pl_request_q.op);
         trk[t].abandoned = 1'b1;
@@ -1192,6 +1206,7 @@ module tb_home_ingress
   task automatic link_reset_events();
     if (in_tk_link_abort && !abort_seen) begin
       abort_seen = 1'b1;
+      if ($test$plusargs("pooltrace")) $display("cyc %0d link abort", cycle);
       for (int p = 0; p < 1; p++) begin
         if (ack_flight[IO].size() > 0) fail("link abort before every acknowledge was applied");
       end
@@ -1275,6 +1290,7 @@ module tb_home_ingress
         drop_pending = 1'b1;
         drop_at = cycle + 1;
         link_resets++;
+        if ($test$plusargs("pooltrace")) $display("cyc %0d link reset", cycle);
         next_link = cycle + 3000 + $urandom_range(3000);
       end else if (link_down && !io_link_rst_n && cycle >= link_low_until) begin
         io_link_rst_n = 1'b1;
@@ -1316,6 +1332,7 @@ module tb_home_ingress
       if (link_down && io_link_rst_n && abort_seen && first_credit_cycle != 0 &&
           lane_credits[WR_LANE] > 0 && lane_credits[RD_LANE] > 0) begin
         link_down = 1'b0;
+        if ($test$plusargs("pooltrace")) $display("cyc %0d link up", cycle);
       end
     end
 
