@@ -28,6 +28,7 @@ module tb_home_ingress
   localparam int BEATS = LINE_BITS / DATA_WIDTH;
   localparam int CREDITS = 8;
   localparam int TAGS_PER_PORT = 5;  // outstanding per lane
+  localparam int WRITE_TAGS_USED = (IO_WRITE_TAGS < 12) ? IO_WRITE_TAGS : 12;
 
   // CLOCK AND DUT SIGNALS
   logic                  clk;
@@ -251,7 +252,7 @@ module tb_home_ingress
     port = (lane >= C) ? IO : lane;
     if (lane == WR_LANE) begin
       base = 0;
-      span = (IO_WRITE_TAGS < 12) ? IO_WRITE_TAGS : 12;
+      span = WRITE_TAGS_USED;
     end else if (lane == RD_LANE) begin
       base = IO_WRITE_TAGS;
       span = 12;
@@ -284,6 +285,7 @@ module tb_home_ingress
   bit          reserve_free [NP];
   int          write_free;
   int          assigned_count [NP];     // per port, refusals of either pool with a tracker
+  refusal_t    port_order [NP][$];      // per port, refusals of either pool not yet granted
   int          granted_seen [NP];
 
   task automatic pool_reset();
@@ -295,6 +297,7 @@ module tb_home_ingress
       reserve_free[p]   = 1'b1;
       assigned_count[p] = 0;
       granted_seen[p]   = 0;
+      port_order[p].delete();
     end
   endtask
 
@@ -358,7 +361,9 @@ module tb_home_ingress
     refusal_t r;
     if ($test$plusargs("pooltrace")) $display("cyc %0d refuse port %0d tag %0d w%0d shared %0d res %0d",
                                               cycle, port, tag, write, home_shared_free, reserve_free[port]);
-    r = '{port: port, tag: tag, assigned: 1'b0, reserve: 1'b0};
+    r = '{port: port, tag: tag, assigned: 1'b0, reserve: write};
+    port_order[port].push_back(r);
+    r.reserve = 1'b0;
     if (write) begin
       if (write_free > 0 && !write_waiting()) begin
         write_free--;
@@ -451,6 +456,33 @@ module tb_home_ingress
     write_order.delete();
     assigned_count[IO] = 0;
     granted_seen[IO]   = 0;
+    port_order[IO].delete();
+  endtask
+
+  // A grant resends the port's oldest refusal, so that refusal must hold a tracker.
+  task automatic pool_grant(int port);
+    refusal_t r;
+    int       found;
+    bit       write;
+    if (port_order[port].size() == 0) begin
+      fail($sformatf("credit grant to port %0d with no refusal waiting", port));
+      return;
+    end
+    r     = port_order[port].pop_front();
+    write = r.reserve;
+    found = -1;
+    if (write) begin
+      foreach (write_order[i]) if (found < 0 && write_order[i].port == port && write_order[i].tag == r.tag) found = i;
+      if (found >= 0 && !write_order[found].assigned) found = -2;
+    end else begin
+      foreach (home_order[i]) if (found < 0 && home_order[i].port == port && home_order[i].tag == r.tag) found = i;
+      if (found >= 0 && !home_order[found].assigned) found = -2;
+    end
+    if (found < 0) begin
+      fail($sformatf("credit grant to port %0d for its oldest refusal, tag %0d %s, with no tracker reserved for it",
+                     port, r.tag, write ? "write" : "read"));
+    end
+    if (port == IO) io_granted++;
   endtask
 
   // TRACKER STAND-IN
@@ -608,6 +640,23 @@ module tb_home_ingress
   int unsigned flits_written;
   int unsigned snoop_written;
   int unsigned waits_checked;
+  int unsigned io_accepted [2];         // I/O reads, writes
+  int unsigned io_refused [2];
+  int unsigned io_resent [2];
+  int unsigned io_granted;
+  int unsigned io_write_reuse;          // a write tag accepted again after its acknowledge
+  int unsigned bad_sent [LANES];
+
+  // undefined opcodes sent, matched to the error log by tag and line
+  typedef struct {
+    int lane;
+    int tag;
+    logic [LINE_ADDR_W-1:0] line;
+  } bad_request_t;
+
+  int unsigned bad_logged [LANES];
+
+  bad_request_t bad_requests [NP][$];
 
   task automatic models_reset();
     for (int p = 0; p < NP; p++) begin
@@ -629,6 +678,7 @@ module tb_home_ingress
       dat_given[p] = 0;
       dat_spent[p] = 0;
       line_poison[p] = 0;
+      bad_requests[p].delete();
     end
     for (int l = 0; l < LANES; l++) begin
       lane_queue[l].delete();
@@ -731,6 +781,8 @@ module tb_home_ingress
         cpu_rxreq[lane].opcode = mkc_chi_op_e'(3'd6);
         tags[port][s.tag].state = 0;
         expected_errors[port]++;
+        bad_sent[lane]++;
+        bad_requests[port].push_back('{lane: lane, tag: s.tag, line: r.line});
         return;
       end
     end else begin
@@ -761,6 +813,8 @@ module tb_home_ingress
       if (r.state == 5) begin
         tags[port][s.tag].state = 0;
         expected_errors[port]++;
+        bad_sent[lane]++;
+        bad_requests[port].push_back('{lane: lane, tag: s.tag, line: r.line});
         return;
       end
     end
@@ -776,7 +830,8 @@ module tb_home_ingress
       int port;
       port = (l >= C) ? IO : l;
       if (port == IO && link_down) continue;
-      if (traffic_on && (force_send[l] || chance(35)) && outstanding(l) < TAGS_PER_PORT) begin
+      if (traffic_on && (force_send[l] || chance(35)) &&
+          outstanding(l) < ((l == WR_LANE) ? WRITE_TAGS_USED : TAGS_PER_PORT)) begin
         int t;
         t = pick_tag(l);
         if (t >= 0) begin
@@ -966,6 +1021,7 @@ module tb_home_ingress
       end
       if (in_eg_credit_grant_q[p] && eg_in_credit_grant_taken[p]) begin
         granted_seen[p]++;
+        pool_grant(p);
         if ($test$plusargs("pooltrace")) $display("cyc %0d grant port %0d", cycle, p);
         if (granted_seen[p] > assigned_count[p]) begin
           fail($sformatf("credit grant to port %0d with no tracker reserved (%0d grants, %0d reserved)",
@@ -1014,6 +1070,9 @@ module tb_home_ingress
         ack_expected[t] = 1'b0;
         trk[t].phase    = 6;
         trk[t].timer    = $urandom_range(5);
+
+        // a bridge write keeps its tracker until B, long after its tag is free again
+        if (t >= HT && chance(40)) trk[t].timer = $urandom_range(60, 20);
       end
       acks_applied++;
     end
@@ -1107,6 +1166,22 @@ module tb_home_ingress
       p = (in_rg_err[0].port == IO_PORT) ? IO : int'(in_rg_err[0].port);
       if (in_rg_err[0].kind != ERR_PROTOCOL || p >= NP) fail("unexpected error event");
       else seen_errors[p]++;
+      if (p < NP && in_rg_err[0].line_valid) begin
+        int found;
+        found = -1;
+        foreach (bad_requests[p][i]) begin
+          if (found < 0 && bad_requests[p][i].tag == int'(in_rg_err[0].tag) &&
+              bad_requests[p][i].line == in_rg_err[0].line_addr) begin
+            found = i;
+          end
+        end
+        if (found < 0) fail($sformatf("request error on port %0d tag %0d that the bench did not send",
+                                      p, in_rg_err[0].tag));
+        else begin
+          bad_logged[bad_requests[p][found].lane]++;
+          bad_requests[p].delete(found);
+        end
+      end
       if (p < NP && seen_errors[p] > expected_errors[p]) begin
         fail($sformatf("protocol error on port %0d that the bench did not inject (tag %0d/%0d id %0d/%0d)",
                        p, in_rg_err[0].tag_valid, in_rg_err[0].tag, in_rg_err[0].id_valid,
@@ -1130,12 +1205,15 @@ module tb_home_ingress
       write = (lane == WR_LANE);
       if (u_dut.u_request.pick_refuse) begin
         pool_refuse(p, t, write);
+        if (p == IO) io_refused[write]++;
       end else if (u_dut.u_request.head_q[lane].reserved) begin
         pool_resend(p, t, write, u_dut.u_request.pick_flat);
         resent++;
+        if (p == IO) io_resent[write]++;
       end else begin
         pool_accept(p, write, u_dut.u_request.pick_flat);
         accepted++;
+        if (p == IO) io_accepted[write]++;
       end
     end
 
@@ -1164,6 +1242,7 @@ module tb_home_ingress
                                                         port, tag));
         waits_checked++;
         if (write != (in_pl_request_q.id.kind == HN_KIND_IO_WRITE)) fail("request in the wrong pool");
+        if (port == IO && write && tags[port][tag].ack_cycle != 0) io_write_reuse++;
         tags[port][tag].state   = 4;
         tags[port][tag].tracker = t;
         tracker_start(t, port, tag, in_pl_request_q.op);
@@ -1236,6 +1315,15 @@ module tb_home_ingress
     end
     poison_expected = 0;
     poison_seen = 0;
+    io_accepted = '{0, 0};
+    io_refused = '{0, 0};
+    io_resent = '{0, 0};
+    io_granted = 0;
+    io_write_reuse = 0;
+    for (int l = 0; l < LANES; l++) begin
+      bad_sent[l] = 0;
+      bad_logged[l] = 0;
+    end
     models_reset();
     traffic_on = 1'b0;
     link_down = 1'b0;
@@ -1356,12 +1444,39 @@ module tb_home_ingress
     if (poison_seen != poison_expected) begin
       fail($sformatf("poison events %0d, expected %0d", poison_seen, poison_expected));
     end
-    if (accepted < 100) fail($sformatf("only %0d requests accepted", accepted));
+    // At the smallest pools nearly every new home-pool request finds an older refusal
+    // waiting and is refused, so the floors count resends with new requests.
+    if (accepted + resent < 100) fail($sformatf("only %0d requests served", accepted + resent));
+
+    // the I/O port in every run
+    if (io_accepted[0] + io_resent[0] < 20 || io_accepted[1] + io_resent[1] < 20) begin
+      fail($sformatf("I/O port served %0d reads and %0d writes", io_accepted[0] + io_resent[0],
+                     io_accepted[1] + io_resent[1]));
+    end
+    if (io_write_reuse == 0) fail("no I/O write tag was used again after its acknowledge");
+    if (HT + WT <= 16 && (io_refused[0] == 0 || io_refused[1] == 0 || io_granted == 0)) begin
+      fail($sformatf("I/O port refused %0d reads and %0d writes, %0d granted at the small pools",
+                     io_refused[0], io_refused[1], io_granted));
+    end
+    if (io_opcode_errors && (bad_logged[RD_LANE] == 0 || bad_logged[WR_LANE] == 0)) begin
+      fail($sformatf("undefined opcodes logged %0d on the read lane and %0d on the write lane",
+                     bad_logged[RD_LANE], bad_logged[WR_LANE]));
+    end
+    for (int p = 0; p < NP; p++) begin
+      if (bad_requests[p].size() != 0) begin
+        fail($sformatf("port %0d: %0d undefined opcodes never logged", p, bad_requests[p].size()));
+      end
+    end
     if (snoop_written == 0) fail("no snoop data written");
     $display("RESULT accepted %0d resent %0d retries %0d acknowledges %0d flits %0d snoop flits %0d",
              accepted, resent, retries, acks_applied, flits_written, snoop_written);
     $display("RESULT link resets %0d main resets %0d poison events %0d", link_resets, main_resets,
              poison_seen);
+    $display("RESULT I/O reads accepted %0d refused %0d resent %0d, writes accepted %0d refused %0d resent %0d, grants %0d, tags reused %0d, undefined opcodes %0d/%0d logged %0d/%0d",
+             io_accepted[0], io_refused[0], io_resent[0], io_accepted[1], io_refused[1],
+             io_resent[1], io_granted,
+             io_write_reuse, bad_sent[RD_LANE], bad_sent[WR_LANE], bad_logged[RD_LANE],
+             bad_logged[WR_LANE]);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
