@@ -55,6 +55,38 @@ module mkc_hn_ingress_checker
   a_no_io_credit_in_link_reset :
   assert property (@(posedge clk) disable iff (!rst_n) !io_link_rst_n |-> !io_credit);
 
+  // FIRST I/O CREDITS AFTER MAIN RESET
+  // Both request lanes must receive credits soon after the filter clear with the link high.
+  // Until the first link reset nothing is left to abandon, so the link reset's bound of 16
+  // cycles holds.
+  localparam int unsigned FIRST_CREDIT_CYCLES = 16;
+
+  logic [1:0] lane_credited_q;
+  logic       link_reset_seen_q;
+  logic [4:0] io_wait_q;
+  logic       io_waiting;
+
+  assign io_waiting = init_seen_q & io_link_rst_n & ~link_reset_seen_q & ~(&lane_credited_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_credited_q   <= '0;
+      link_reset_seen_q <= 1'b0;
+      io_wait_q         <= '0;
+    end else begin
+      lane_credited_q <= lane_credited_q | {io_rxreq_wr_credit, io_rxreq_rd_credit};
+      if (!io_link_rst_n) begin
+        link_reset_seen_q <= 1'b1;
+      end
+      if (io_waiting && io_wait_q != '1) begin
+        io_wait_q <= io_wait_q + 5'd1;
+      end
+      if (io_waiting) begin
+        a_io_first_credit : assert (int'(io_wait_q) < FIRST_CREDIT_CYCLES);
+      end
+    end
+  end
+
   // PIPELINE SLOT
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
