@@ -575,6 +575,11 @@ drops the port's refusals, reserves and waiting requests, raises
 ``in_tk_link_abort`` and holds the port's credits until ``tk_in_link_clean``
 and ``io_link_rst_n`` are both high.
 
+The I/O port's credit counters are held at zero while the link is not up.
+They are loaded with the initial 8 credits in the cycle the link comes up,
+and this load takes precedence over the clear, which is still asserted in
+that cycle.
+
 Egress
 ======
 
