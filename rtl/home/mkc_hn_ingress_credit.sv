@@ -21,10 +21,10 @@ module mkc_hn_ingress_credit #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owed_q <= '0;
-    end else if (clear) begin
-      owed_q <= '0;
     end else if (start) begin
       owed_q <= OWED_W'(CREDITS);
+    end else if (clear) begin
+      owed_q <= '0;
     end else if (credit || consume) begin
       owed_q <= owed_q - OWED_W'(credit) + OWED_W'(consume);
     end
