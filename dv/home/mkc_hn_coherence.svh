@@ -30,6 +30,8 @@ class mkc_hn_coh_line;
   bit                stale_allowed[MKC_HN_REF_MAX_AGENTS];  // copy predates a no-snoop write
   mkc_hn_ref_data_t  copy[MKC_HN_REF_MAX_AGENTS];
   bit                copy_valid[MKC_HN_REF_MAX_AGENTS];
+  mkc_hn_ref_data_t  snoop_copy[MKC_HN_REF_MAX_AGENTS];  // copy when the last snoop arrived
+  bit                snoop_dirty[MKC_HN_REF_MAX_AGENTS];
   mkc_hn_ref_data_t  committed = '0;
   mkc_hn_ref_mask_t  committed_known = '0;                  // byte mask
 endclass
@@ -160,6 +162,8 @@ class mkc_hn_coherence;
     if (entry.state[agent] == COH_I && !entry.releasing[agent]) begin
       fail($sformatf("line 0x%0h: agent %0d snooped without holding the line", line, agent));
     end
+    entry.snoop_copy[agent]  = entry.copy[agent];
+    entry.snoop_dirty[agent] = entry.copy_valid[agent] && entry.dirty[agent];
   endfunction
 
   function void snoop_answered(int agent, longint line, mkc_chi_rxreq_e kind, bit shared, bit data);
@@ -184,7 +188,9 @@ class mkc_hn_coherence;
 
   function void snoop_data(int agent, longint line, mkc_hn_ref_data_t data);
     mkc_hn_coh_line entry = line_of(line);
-    if (entry.copy_valid[agent] && entry.dirty[agent] && differs(data, entry.copy[agent], '1)) begin
+    // An agent that keeps the line may store to it before its snoop data leaves, so the data
+    // is held against the copy of the snoop's arrival.
+    if (entry.snoop_dirty[agent] && differs(data, entry.snoop_copy[agent], '1)) begin
       fail($sformatf("line 0x%0h: snoop data of agent %0d differs from its copy", line, agent));
     end
     take_committed(entry, data);

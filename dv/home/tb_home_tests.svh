@@ -134,8 +134,9 @@ endfunction
 
 // DIRECTED TEST HELPERS
 function automatic void directed_only();
-  cfg.io_ops    = 0;
-  cfg.agent_ops = 0;
+  cfg.io_ops              = 0;
+  cfg.agent_ops           = 0;
+  cfg.agent_store_percent = 0;
 endfunction
 
 // A line of a chosen set that the reference model starts from known contents.
