@@ -130,8 +130,12 @@ task automatic test_flows_caching();
   wait_chi(other, first);
   wait_chi(0, second);
   expect_state(0, line_d, CACHE_I, "WriteBack after a crossing snoop");
-  first  = agents[third].request(line_d, CHI_READ_UNIQUE, cycle + 4);
-  second = agents[other].request(line_d, CHI_EVICT, cycle + 8);
+
+  // The Evict goes out on a clean line, because the line above is now dirty at the agent.
+  read_line_at(other, line_c, CHI_READ_UNIQUE);
+  expect_state(other, line_c, CACHE_UC, "ReadUnique, no holder");
+  first  = agents[third].request(line_c, CHI_READ_UNIQUE, cycle + 4);
+  second = agents[other].request(line_c, CHI_EVICT, cycle + 8);
   wait_chi(third, first);
   wait_chi(other, second);
 endtask
