@@ -225,7 +225,7 @@ task automatic drain_log();
     record.tag_valid  = head[0][16];
     record.tag        = int'(head[0][31:24]);
     record.line_valid = head[0][18];
-    record.line       = {longint'(head[2][9:0]), longint'(head[1])};
+    record.line       = longint'({head[2][9:0], head[1]});
     monitor.ref_model.log_record(record);
     apb_write(REG_LOG_POP, 32'h0);
   end
