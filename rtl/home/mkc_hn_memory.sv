@@ -83,6 +83,7 @@ module mkc_hn_memory
   localparam int unsigned QUEUE_DEPTH = 8;
   localparam int unsigned W_SLOTS = 4;  // W register, the queue behind it and reads in flight
   localparam int unsigned W_SLOT_W = $clog2(W_SLOTS + 1);
+  localparam int unsigned AW_AHEAD_W = $clog2(QUEUE_DEPTH + W_SLOTS + 2);
   localparam int unsigned CHUNK_BYTES = 8;
   localparam logic [2:0] BEAT_SIZE = 3'($clog2(DATA_WIDTH / 8));
   localparam logic [1:0] BURST_INCR = 2'b01;
@@ -380,12 +381,13 @@ module mkc_hn_memory
   end
 
   logic              wvalid_q;
+  logic              aw_taken;
   mkc_hn_mem_wbeat_t w_q;
   logic              w_free;
   logic              wbeat_valid;
   mkc_hn_mem_wbeat_t wbeat_head;
 
-  assign w_free = ~wvalid_q | mem_wready;
+  assign w_free = ~wvalid_q | w_sent;
 
   mkc_fifo #(
     .WIDTH ($bits(mkc_hn_mem_wbeat_t)),
@@ -416,7 +418,7 @@ module mkc_hn_memory
     end
   end
 
-  assign mem_wvalid = wvalid_q;
+  assign mem_wvalid = wvalid_q & aw_taken;
   assign mem_wdata  = w_q.data;
   assign mem_wstrb  = w_q.strobe;
   assign mem_wlast  = w_q.last;
@@ -463,6 +465,21 @@ module mkc_hn_memory
   assign ar_sent    = arvalid_q & mem_arready;
   assign aw_sent    = awvalid_q & mem_awready;
   assign r_status   = response_status(mem_rresp);
+
+  // W AFTER ITS AW
+  // A beat waits in the W register until its burst's AW has been taken, so a slave that
+  // holds AWREADY low never sees the data ahead of the address.
+  logic [AW_AHEAD_W-1:0] aw_ahead_q;  // AWs taken whose W burst is not done
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_ahead_q <= '0;
+    end else if (aw_sent != (w_sent && mem_wlast)) begin
+      aw_ahead_q <= aw_sent ? aw_ahead_q + 1'b1 : aw_ahead_q - 1'b1;
+    end
+  end
+
+  assign aw_taken = (aw_ahead_q != '0);
 
   // A tracker has one burst at a time, so a burst cannot end in the cycle its successor starts.
   always_ff @(posedge clk or negedge rst_n) begin
