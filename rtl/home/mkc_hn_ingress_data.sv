@@ -199,13 +199,32 @@ module mkc_hn_ingress_data
   logic [NUM_PORTS-1:0]  pick_grant;
   logic [PORT_SEL_W-1:0] pick_port;
   logic                  written;
+  logic                  held_q;
+  logic [NUM_PORTS-1:0]  held_grant_q;
+  logic [NUM_PORTS-1:0]  pick_request;
+
+  // A write turned away by a memory R beat is offered again unchanged, so a port that
+  // becomes ready meanwhile cannot take its place.
+  assign pick_request = (held_q && ((ready & held_grant_q) != '0)) ? held_grant_q : ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_q       <= 1'b0;
+      held_grant_q <= '0;
+    end else begin
+      held_q <= pick_valid & ~dt_in_write_ready;
+      if (pick_valid && !dt_in_write_ready) begin
+        held_grant_q <= pick_grant;
+      end
+    end
+  end
 
   mkc_rr_arbiter #(
     .N(NUM_PORTS)
   ) u_pick (
     .clk     (clk),
     .rst_n   (rst_n),
-    .req_i   (ready),
+    .req_i   (pick_request),
     .take_i  (written),
     .valid_o (pick_valid),
     .grant_o (pick_grant),
