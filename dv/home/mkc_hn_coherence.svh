@@ -193,6 +193,12 @@ class mkc_hn_coherence;
     if (entry.snoop_dirty[agent] && differs(data, entry.snoop_copy[agent], '1)) begin
       fail($sformatf("line 0x%0h: snoop data of agent %0d differs from its copy", line, agent));
     end
+
+    // A store after a SnpOnce, which leaves the line dirty at the agent, stays the latest value.
+    if (entry.state[agent] != COH_I && entry.copy_valid[agent]
+        && differs(entry.copy[agent], data, '1)) begin
+      return;
+    end
     take_committed(entry, data);
   endfunction
 
