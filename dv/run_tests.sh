@@ -57,6 +57,7 @@ weight() {
     *) value=0 ;;
   esac
   case $bench in
+    system) value=$((value + 30)) ;;
     top | home) value=$((value + 20)) ;;
     order_engine) value=$((value + 10)) ;;
   esac
@@ -105,13 +106,13 @@ printf 'module mkc_tb_runtime;\n  initial begin\n    #1;\n    $finish;\n  end\ne
 ) &
 runtime_pid=$!
 
-# The top-level models are large and their runs short, so they are compiled
+# The top-level and system models are large and their runs short, so they are compiled
 # without optimization. The unit benches are small and run far longer (the
 # ordering engine runs take minutes at -O0 and seconds at -O1). Verilator
 # splits a model's C++ into as many files as it has build jobs, so the large
 # models get more.
 fast_optimization() {
-  if [[ $1 == top || $1 == home ]]; then
+  if [[ $1 == top || $1 == home || $1 == system ]]; then
     echo -O0
   else
     echo -O1
@@ -119,7 +120,7 @@ fast_optimization() {
 }
 
 build_jobs() {
-  if [[ $1 == top || $1 == home ]]; then
+  if [[ $1 == top || $1 == home || $1 == system ]]; then
     echo 4
   else
     echo 2
