@@ -118,6 +118,8 @@ module mkc_hn_pipeline
   decide_t               d_q;
   logic [EVICT_TRACKERS-1:0] evict_busy_q;
   logic [WAY_IDX_W-1:0]  victim_pointer_q [SF_SETS];
+  logic [WAY_IDX_W-1:0]  pointer_next;      // the decide set's pointer after its victim
+  logic [WAY_IDX_W-1:0]  m_pointer;
   mkc_hn_err_event_t     err_q [PL_ERR_PORTS];
   mkc_hn_err_event_t     err_d [PL_ERR_PORTS];
   logic [WAY_IDX_W-1:0]  c_single_way;
@@ -337,7 +339,7 @@ module mkc_hn_pipeline
     .h_port        (h_cur.port),
     .h_wait        (h_wait),
     .c_capture     (~stall),
-    .c_set         (c_set),
+    .c_line        (c_q.item.line_addr),
     .m_hold_mask   (m_hold_mask),
     .m_record_mask (m_record_mask),
     .m_capture     (~stall),
@@ -546,7 +548,8 @@ module mkc_hn_pipeline
       m_single_q            <= c_single;
       m_double_q            <= c_double;
       m_dirty_q             <= c_write_mask;
-      m_pointer_q           <= victim_pointer_q[c_set];
+      m_pointer_q           <= (d_evict && d_set == c_set) ? pointer_next
+                                                           : victim_pointer_q[c_set];
     end else begin
       m_q.item.valid <= m_q.item.valid & ~tk_all_free[m_q.flat];
       m_dirty_q         <= m_dirty_q | m_write_mask;
@@ -613,18 +616,19 @@ module mkc_hn_pipeline
   assign pl_rg_err = err_q;
 
   // COMPARE STAGE
-  // An item ahead in decide takes its ways this cycle, so they are not free to the item behind.
+  // The way an item ahead in decide takes this cycle is not free to the item behind.
   always_comb begin
     decide_ways = '0;
     for (int unsigned w = 0; w < SF_WAYS; w++) begin
-      if (d_q.stage.item.valid && d_set == m_set
-          && ((d_q.match.hit && d_q.match.hit_way == mkc_hn_way_t'(w))
-              || (d_q.match.free_found && d_q.match.free_way == mkc_hn_way_t'(w))
-              || (d_q.match.victim_found && d_q.match.victim_way == mkc_hn_way_t'(w)))) begin
+      if (d_q.stage.item.valid && d_set == m_set && d_record && d_way == mkc_hn_way_t'(w)) begin
         decide_ways[w] = 1'b1;
       end
     end
   end
+
+  // A victim taken ahead in decide moves the pointer this item read.
+  assign m_pointer = (d_q.stage.item.valid && d_victim && d_set == m_set) ? pointer_next
+                                                                          : m_pointer_q;
 
   assign m_exclude = m_hold_mask | m_record_mask | m_dirty_q
                    | decide_ways;
@@ -644,7 +648,7 @@ module mkc_hn_pipeline
     .m_entry         (m_entry_q),
     .m_single        (m_single_q),
     .m_double        (m_double_q),
-    .m_pointer       (m_pointer_q),
+    .m_pointer       (m_pointer),
     .m_exclude       (m_exclude),
     .flight_valid    (flight_valid),
     .flight_line     (flight_line),
@@ -774,12 +778,11 @@ module mkc_hn_pipeline
         victim_pointer_q[s] <= '0;
       end
     end else if (d_evict) begin
-      if (d_q.match.victim_way == mkc_hn_way_t'(SF_WAYS - 1)) begin
-        victim_pointer_q[d_set] <= '0;
-      end else begin
-        victim_pointer_q[d_set] <= WAY_IDX_W'(d_q.match.victim_way) + 1'b1;
-      end
+      victim_pointer_q[d_set] <= pointer_next;
     end
   end
+
+  assign pointer_next = (d_q.match.victim_way == mkc_hn_way_t'(SF_WAYS - 1)) ? '0
+                      : WAY_IDX_W'(d_q.match.victim_way) + 1'b1;
 
 endmodule
