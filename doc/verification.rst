@@ -643,6 +643,96 @@ The proofs cover the design review's rows R3 (``formal_mkc_fp_resend`` and
 ``formal_mkc_fp_cover``, grant ahead of its retry) and R7
 (``formal_mkc_own_line``, two operations in flight on one line).
 
+System testbench
+================
+
+The system bench ``tb_system`` (``dv/system/``) connects the bridge to one
+``mkc_home`` per slice, with ``slice_id`` strapped to the slice number and the
+I/O link reset tied to the main reset. It reuses the bridge bench's traffic,
+burst and configuration classes from ``dv/top/`` and adds its own models of
+the fabric, the memories and the CPU caches. Expected values come from a line
+history kept by the bench, never from either design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Piece
+     - Contents
+   * - Fabric
+     - Splits the bridge's fabric port by the slice field and merges the
+       eight I/O ports back, with credits on both sides. The bridge gets 32
+       credits per counter and each home 16 per tx channel. Requests and
+       data keep their order per slice, and acknowledges keep one queue in
+       bridge order. Every hop takes 2 cycles.
+   * - Memories
+     - One AXI4 slave per home, one line per burst, each answered after 40 to
+       70 cycles, R and B in any order across IDs. A region of lines that
+       only the error run reads answers SLVERR or poison.
+   * - Caching agent
+     - One cache on CPU port 0 of every home. It loads, upgrades, stores to
+       lines of its own, writes back and evicts at random, holds the
+       bridge's data and flag lines in S or UC, and answers snoops after 10
+       to 30 cycles.
+   * - Observer
+     - A second cache on the last CPU port. It reads flag lines, and once it
+       sees a flag set it reads every data line written before that flag in
+       the stream, through its cache.
+
+The bench checks:
+
+* Every data flit a home sends, to an agent or to the bridge, holds the
+  line's latest value, where a bridge write becomes the latest value when
+  its commit acknowledge is at the home's port and a store when the owner
+  makes it. Snoop data is checked the same way.
+* Every OKAY R beat holds a value the line had from the AR handshake on, and
+  beats of the failing memory lines are SLVERR with the right RUSER.
+* Write requests, data and acknowledges at each home match the bridge's
+  line ops, and each home applies the commits of a stream in the order the
+  bridge sent them.
+* A strict write commits only after every older write of its stream was
+  acknowledged in an earlier cycle, and no younger write commits from F+4
+  after a failure in cycle F.
+* Every AW gets one B and every AR its beats, in ID order.
+* A data line read after its flag is at a version no older than the write
+  made before the flag.
+* At the end, memory holds the latest value of every line that no cache
+  holds dirty.
+
+The homes are built with two CPU ports, 32 home trackers, two eviction
+trackers and a 256-set, 4-way snoop filter (configuration ``system_default``),
+because eight homes at the default sizes take too long to build with
+Verilator. The bridge keeps its default size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Run
+     - Target
+     - Traffic
+   * - ``system_wr_throughput_nocopy``
+     - 0.9
+     - Strict full-line writes of one stream, no CPU copies
+   * - ``system_wr_throughput_snoop``
+     - 0.9
+     - The same, with every line first read by the agent, so every write
+       snoops it
+   * - ``system_rd_throughput``
+     - 0.9
+     - Full-line reads over 16 IDs
+   * - ``system_producer_consumer``
+     - \-
+     - Random producer-consumer traffic over four streams with the agent and
+       the observer active
+   * - ``system_errors``
+     - \-
+     - The same, with bridge reads of memory lines that fail
+
+Throughput is measured as lines per cycle between the 10th and the 90th
+percentile of the commit acknowledges (writes) or of the last R beats of the
+line ops (reads), and printed on a ``RESULT`` line.
+
 Make targets
 ============
 

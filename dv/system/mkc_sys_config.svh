@@ -1,6 +1,6 @@
 class mkc_sys_config;
   int num_slices      = 8;
-  int num_cpu_ports   = 3;
+  int num_cpu_ports   = 2;
   int num_wr_trackers = 64;
   int num_rd_trackers = 96;
 
@@ -32,5 +32,8 @@ class mkc_sys_config;
     void'($value$plusargs("snoop_max=%d", snoop_delay_max));
     void'($value$plusargs("agent=%d", agent_percent));
     void'($value$plusargs("observer=%d", observer_percent));
+    void'($value$plusargs("outstanding=%d", agent_outstanding));
+    void'($value$plusargs("fabric_credits=%d", fabric_credits));
+    void'($value$plusargs("up_credits=%d", home_up_credits));
   endfunction
 endclass

@@ -12,12 +12,12 @@ module tb_system
   parameter int unsigned NUM_RD_TRACKERS   = 96,
   parameter int unsigned NUM_STREAMS       = 32,
   parameter int unsigned NUM_SLICES        = 8,
-  parameter int unsigned NUM_CPU_PORTS     = 3,
-  parameter int unsigned HOME_TRACKERS     = 64,
+  parameter int unsigned NUM_CPU_PORTS     = 2,
+  parameter int unsigned HOME_TRACKERS     = 32,
   parameter int unsigned IO_WRITE_TRACKERS = 64,
-  parameter int unsigned EVICT_TRACKERS    = 4,
-  parameter int unsigned SF_SETS           = 1024,
-  parameter int unsigned SF_WAYS           = 8
+  parameter int unsigned EVICT_TRACKERS    = 2,
+  parameter int unsigned SF_SETS           = 256,
+  parameter int unsigned SF_WAYS           = 4
 );
   localparam int unsigned STRB_W = DATA_WIDTH / 8;
   localparam int unsigned POISON_W = DATA_WIDTH / 64;

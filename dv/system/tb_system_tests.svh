@@ -11,6 +11,7 @@
         cfg.relaxed_percent  = 0;
         cfg.nosnoop_percent  = 0;
         cfg.num_bursts       = 500;
+        sys_cfg.agent_outstanding = 64;
       end
       "producer_consumer", "errors": begin
         cfg.num_bursts         = 800;
