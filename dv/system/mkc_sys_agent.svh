@@ -56,6 +56,7 @@ class mkc_sys_agent;
   mkc_sys_rsp_item   rsp_queue[MAX_SLICES][$];
   mkc_sys_dat_item   dat_queue[MAX_SLICES][$];
   int                home_credits[MAX_SLICES][3];
+  int                home_credits_seen[MAX_SLICES][3];
   int                owed[MAX_SLICES][3];
   mkc_sys_cpu_out_t  out[MAX_SLICES];
 
@@ -105,6 +106,7 @@ class mkc_sys_agent;
       dat_queue[slice].delete();
       for (int channel = 0; channel < 3; channel++) begin
         home_credits[slice][channel] = 0;
+        home_credits_seen[slice][channel] = 0;
         owed[slice][channel] = SYS_HOME_CREDITS;
       end
       out[slice] = '{default: '0};
@@ -138,8 +140,10 @@ class mkc_sys_agent;
   // RECEIVE
   function void step(longint now, mkc_sys_cpu_in_t wires[MAX_SLICES]);
     for (int slice = 0; slice < cfg.num_slices; slice++) begin
-      for (int channel = 0; channel < 3; channel++)
-      home_credits[slice][channel] += wires[slice].credit[channel];
+      for (int channel = 0; channel < 3; channel++) begin
+        home_credits[slice][channel] += wires[slice].credit[channel];
+        home_credits_seen[slice][channel] += wires[slice].credit[channel];
+      end
       if (wires[slice].req_valid) begin
         owed[slice][0]++;
         receive_request(slice, wires[slice].req, now);

@@ -21,6 +21,7 @@ class mkc_sys_fabric;
   mkc_sys_message down_queue[SYS_CHANNELS_DOWN][MAX_SLICES][$];
   mkc_sys_message ack_queue[$];
   int             home_credits[MAX_SLICES][SYS_CHANNELS_DOWN];
+  int             home_credits_seen[MAX_SLICES][SYS_CHANNELS_DOWN];
   int             bridge_owed[SYS_CHANNELS_DOWN];
   mkc_sys_down_t  down[MAX_SLICES];
   bit             bridge_credit_wire[SYS_CHANNELS_DOWN];
@@ -45,6 +46,7 @@ class mkc_sys_fabric;
       for (int slice = 0; slice < MAX_SLICES; slice++) begin
         down_queue[channel][slice].delete();
         home_credits[slice][channel] = 0;
+        home_credits_seen[slice][channel] = 0;
       end
       bridge_owed[channel] = cfg.fabric_credits;
       bridge_credit_wire[channel] = 0;
@@ -105,8 +107,10 @@ class mkc_sys_fabric;
 
   // A home's messages and credits, seen at its port in this cycle.
   function void home_in(int slice, mkc_sys_up_t wires, longint now);
-    for (int channel = 0; channel < SYS_CHANNELS_DOWN; channel++)
-    home_credits[slice][channel] += wires.credit[channel];
+    for (int channel = 0; channel < SYS_CHANNELS_DOWN; channel++) begin
+      home_credits[slice][channel] += wires.credit[channel];
+      home_credits_seen[slice][channel] += wires.credit[channel];
+    end
     if (wires.req_valid) begin
       mkc_sys_message message = new();
       message.slice = slice;

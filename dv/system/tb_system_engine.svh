@@ -15,6 +15,7 @@
   longint         edge_count;
   longint         cycle;
   longint         last_progress;
+  longint         cycle_one = -1;    // first cycle after the reset release
   bit             release_request;
   bit             engine_on;
   bit             test_done;
@@ -121,6 +122,7 @@
       if (release_request) begin
         rst_n <= 1'b1;
         release_request = 0;
+        cycle_one = cycle + 1;
       end
       drive_fabric_idle();
       last_progress = cycle;
@@ -133,6 +135,7 @@
     for (int slice = 0; slice < NUM_SLICES; slice++) sample_memory(slice);
     for (int port = 0; port < NUM_CPU_PORTS; port++) sample_agent(port);
     sample_axi_responses();
+    if (cycle == cycle_one + SF_SETS / 4 + 15) check_first_credits();
 
     fabric.advance(cycle + 1);
     for (int slice = 0; slice < NUM_SLICES; slice++) memory[slice].advance(cycle + 1);
@@ -338,6 +341,27 @@
     if (!board.value_since(op.line_addr, line_data_t'(axi_rdata), op.version)) begin
       mkc_tb_error($sformatf("%s beat %0d returned data line 0x%0h never held from version %0d on",
                              burst.describe(), beat, op.line_addr, op.version));
+    end
+  endfunction
+
+  // Every port of every home hands out its first credit by cycle SF_SETS/4 + 16.
+  function automatic void check_first_credits();
+    string channels[4] = '{"read lane", "write lane", "response", "data"};
+    string cpu_channels[3] = '{"request", "response", "data"};
+    for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      for (int channel = 0; channel < SYS_CHANNELS_DOWN; channel++) begin
+        if (fabric.home_credits_seen[slice][channel] == 0)
+          mkc_tb_error($sformatf("home %0d handed out no I/O %s credit by cycle %0d", slice,
+                                 channels[channel], SF_SETS / 4 + 16));
+      end
+      for (int port = 0; port < NUM_CPU_PORTS; port++) begin
+        for (int channel = 0; channel < 3; channel++) begin
+          if (agents[port].home_credits_seen[slice][channel] == 0)
+            mkc_tb_error($sformatf("home %0d handed out no CPU port %0d %s credit by cycle %0d",
+                                   slice, port, cpu_channels[channel],
+                                   SF_SETS / 4 + 16));
+        end
+      end
     end
   endfunction
 
