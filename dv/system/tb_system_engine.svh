@@ -349,18 +349,22 @@
     string channels[4] = '{"read lane", "write lane", "response", "data"};
     string cpu_channels[3] = '{"request", "response", "data"};
     for (int slice = 0; slice < NUM_SLICES; slice++) begin
+      string missing = "";
       for (int channel = 0; channel < SYS_CHANNELS_DOWN; channel++) begin
-        if (fabric.home_credits_seen[slice][channel] == 0)
-          mkc_tb_error($sformatf("home %0d handed out no I/O %s credit by cycle %0d", slice,
-                                 channels[channel], SF_SETS / 4 + 16));
+        if (fabric.home_credits_seen[slice][channel] == 0) missing = {missing, " ", channels[channel]};
       end
+      if (missing != "")
+        mkc_tb_error($sformatf("home %0d handed out no I/O port credit by cycle %0d on:%s", slice,
+                               SF_SETS / 4 + 16, missing));
       for (int port = 0; port < NUM_CPU_PORTS; port++) begin
+        missing = "";
         for (int channel = 0; channel < 3; channel++) begin
           if (agents[port].home_credits_seen[slice][channel] == 0)
-            mkc_tb_error($sformatf("home %0d handed out no CPU port %0d %s credit by cycle %0d",
-                                   slice, port, cpu_channels[channel],
-                                   SF_SETS / 4 + 16));
+            missing = {missing, " ", cpu_channels[channel]};
         end
+        if (missing != "")
+          mkc_tb_error($sformatf("home %0d handed out no CPU port %0d credit by cycle %0d on:%s",
+                                 slice, port, SF_SETS / 4 + 16, missing));
       end
     end
   endfunction
