@@ -200,7 +200,8 @@ class mkc_sys_agent;
 
   function void queue_resend(int slice, int tag);
     if (!txns.exists(tag)) begin
-      mkc_tb_error($sformatf("%s: credit grant from home %0d for unknown tag %0d", name, slice, tag));
+      mkc_tb_error($sformatf("%s: credit grant from home %0d for unknown tag %0d", name, slice, tag
+                   ));
       return;
     end
     resend_queue[slice].push_back(txns[tag]);
@@ -215,7 +216,8 @@ class mkc_sys_agent;
     bit with_data = 0;
     snoops++;
     if (mkc_tb_slice(line, cfg.num_slices) != slice)
-      mkc_tb_error($sformatf("%s: home %0d snooped line 0x%0h of another slice", name, slice, line));
+      mkc_tb_error($sformatf("%s: home %0d snooped line 0x%0h of another slice", name, slice, line
+                   ));
     if (held_line != null && held_line.state != LINE_I) begin
       with_data = held_line.state == LINE_UD;
       case (message.kind)
@@ -255,9 +257,11 @@ class mkc_sys_agent;
     int tag = int'(message.tag);
     mkc_sys_txn txn;
     if (int'(message.slice) != slice)
-      mkc_tb_error($sformatf("%s: home %0d response carries slice %0d", name, slice, message.slice));
+      mkc_tb_error($sformatf("%s: home %0d response carries slice %0d", name, slice, message.slice
+                   ));
     if (!txns.exists(tag) || txns[tag].slice != slice) begin
-      mkc_tb_error($sformatf("%s: home %0d response for tag %0d with no request", name, slice, tag));
+      mkc_tb_error($sformatf("%s: home %0d response for tag %0d with no request", name, slice, tag
+                   ));
       return;
     end
     txn = txns[tag];
@@ -275,8 +279,8 @@ class mkc_sys_agent;
       CHI_CLEAN_UNIQUE: begin
         mkc_sys_cache_line held_line = lines[txn.line];
         if (held_line.state != LINE_S)
-          mkc_tb_error($sformatf("%s: CleanUnique of line 0x%0h completed for a non-holder", name,
-                                 txn.line));
+          mkc_tb_error($sformatf(
+                       "%s: CleanUnique of line 0x%0h completed for a non-holder", name, txn.line));
         if (message.status != FAB_NONDATA_ERR) held_line.state = LINE_UC;
         acknowledge(slice, txn);
       end
@@ -285,8 +289,8 @@ class mkc_sys_agent;
         finish(txn);
       end
       default: begin
-        mkc_tb_error($sformatf("%s: home %0d completion for a read of line 0x%0h", name, slice,
-                               txn.line));
+        mkc_tb_error($sformatf(
+                     "%s: home %0d completion for a read of line 0x%0h", name, slice, txn.line));
       end
     endcase
   endfunction
@@ -313,7 +317,7 @@ class mkc_sys_agent;
         mkc_tb_error($sformatf("%s: ReadShared of line 0x%0h granted UD", name, txn.line));
       if (txn.opcode != CHI_READ_SHARED && header.state == CHI_STATE_S)
         mkc_tb_error($sformatf("%s: %s of line 0x%0h granted S", name, txn.opcode.name(), txn.line
-                               ));
+                     ));
       held_line.state   = (header.state == CHI_STATE_S) ? LINE_S :
           (header.state == CHI_STATE_UC) ? LINE_UC : LINE_UD;
       held_line.data    = data;
@@ -486,13 +490,22 @@ class mkc_sys_agent;
   function void check_dep(mkc_sys_dep_check check, mkc_sys_cache_line held_line);
     deps_checked++;
     if (check.data_op.version < 0) begin
-      mkc_tb_error($sformatf("%s saw %s set, but %s written before it is not visible", name,
-                             check.flag.describe(), check.data_op.describe()));
+      mkc_tb_error($sformatf(
+                   "%s saw %s set, but %s written before it is not visible",
+                   name,
+                   check.flag.describe(),
+                   check.data_op.describe()
+                   ));
     end else if (held_line.version < check.data_op.version) begin
       mkc_tb_error($sformatf(
                    "%s saw %s set, then read line 0x%0h at version %0d, older than %s (version %0d)",
-                   name, check.flag.describe(), held_line.line, held_line.version,
-                   check.data_op.describe(), check.data_op.version));
+                   name,
+                   check.flag.describe(),
+                   held_line.line,
+                   held_line.version,
+                   check.data_op.describe(),
+                   check.data_op.version
+                   ));
     end
   endfunction
 
@@ -579,12 +592,22 @@ class mkc_sys_agent;
   endfunction
 
   function void dump_state();
-    mkc_tb_note($sformatf("%s: %0d requests open, %0d lines held, %0d flag checks waiting", name,
-                          txns.size(), held(), dep_checks.size()));
+    mkc_tb_note($sformatf(
+                "%s: %0d requests open, %0d lines held, %0d flag checks waiting",
+                name,
+                txns.size(),
+                held(),
+                dep_checks.size()
+                ));
     foreach (txns[tag]) begin
-      mkc_tb_note($sformatf("  tag %0d %s line 0x%0h home %0d sent %0d", tag,
-                            txns[tag].opcode.name(), txns[tag].line, txns[tag].slice,
-                            txns[tag].sent_cycle));
+      mkc_tb_note($sformatf(
+                  "  tag %0d %s line 0x%0h home %0d sent %0d",
+                  tag,
+                  txns[tag].opcode.name(),
+                  txns[tag].line,
+                  txns[tag].slice,
+                  txns[tag].sent_cycle
+                  ));
     end
   endfunction
 endclass

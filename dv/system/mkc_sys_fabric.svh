@@ -233,12 +233,25 @@ class mkc_sys_fabric;
     for (int slice = 0; slice < cfg.num_slices; slice++) begin
       mkc_tb_note($sformatf(
                   "fabric slice %0d: down queues %0d %0d %0d credits %0d %0d %0d %0d, up queues %0d %0d %0d",
-                  slice, down_queue[0][slice].size(), down_queue[1][slice].size(),
-                  down_queue[3][slice].size(), home_credits[slice][0], home_credits[slice][1],
-                  home_credits[slice][2], home_credits[slice][3], up_queue[0][slice].size(),
-                  up_queue[1][slice].size(), up_queue[2][slice].size()));
+                  slice,
+                  down_queue[0][slice].size(),
+                  down_queue[1][slice].size(),
+                  down_queue[3][slice].size(),
+                  home_credits[slice][0],
+                  home_credits[slice][1],
+                  home_credits[slice][2],
+                  home_credits[slice][3],
+                  up_queue[0][slice].size(),
+                  up_queue[1][slice].size(),
+                  up_queue[2][slice].size()
+                  ));
     end
-    mkc_tb_note($sformatf("fabric: acks queued %0d, bridge rx credits %0d %0d %0d", ack_queue.size(),
-                          bridge_credits[0], bridge_credits[1], bridge_credits[2]));
+    mkc_tb_note($sformatf(
+                "fabric: acks queued %0d, bridge rx credits %0d %0d %0d",
+                ack_queue.size(),
+                bridge_credits[0],
+                bridge_credits[1],
+                bridge_credits[2]
+                ));
   endfunction
 endclass

@@ -70,11 +70,19 @@ class mkc_sys_board;
     mkc_sys_version current = latest(line);
     if (data !== current.data) begin
       int match = -1;
-      foreach (versions[line][position]) if (versions[line][position].data === data) match = position;
+      foreach (versions[line][position])
+      if (versions[line][position].data === data) match = position;
       mkc_tb_error($sformatf(
                    "%s got line 0x%0h at %s (latest is version %0d)\n  seen     %h\n  expected %h",
-                   who, line, match < 0 ? "a value it never had" : $sformatf("version %0d", match),
-                   current.index, data, current.data));
+                   who,
+                   line,
+                   match < 0 ? "a value it never had" : $sformatf(
+                       "version %0d", match
+                   ),
+                   current.index,
+                   data,
+                   current.data
+                   ));
     end
   endfunction
 
@@ -102,8 +110,8 @@ class mkc_sys_board;
     mkc_tb_line_op op;
     if (req.reserved) return;
     if (!unsent_writes.exists(req.line_addr) || unsent_writes[req.line_addr].size() == 0) begin
-      mkc_tb_error($sformatf("bridge sent a write to line 0x%0h with no write line op",
-                             req.line_addr));
+      mkc_tb_error($sformatf(
+                   "bridge sent a write to line 0x%0h with no write line op", req.line_addr));
       return;
     end
     op = unsent_writes[req.line_addr].pop_front();
@@ -145,22 +153,27 @@ class mkc_sys_board;
     bridge_commits[op.stream].push_back(op);
     foreach (failure_cycle[op.stream][position]) begin
       if (failure_age[op.stream][position] < op.age && now >= failure_cycle[op.stream][position] + 4)
-        mkc_tb_error($sformatf("%s committed in cycle %0d after an older write failed in cycle %0d",
-                               op.describe(), now, failure_cycle[op.stream][position]));
+        mkc_tb_error($sformatf(
+                     "%s committed in cycle %0d after an older write failed in cycle %0d",
+                     op.describe(),
+                     now,
+                     failure_cycle[op.stream][position]
+                     ));
     end
     if (op.relaxed) return;
     foreach (stream_writes[op.stream][position]) begin
       mkc_tb_line_op older = stream_writes[op.stream][position];
       if (older.age >= op.age) break;
       if (older.ack_cycle < 0 || older.ack_cycle >= now) begin
-        mkc_tb_error($sformatf("%s committed in cycle %0d ahead of older %s", op.describe(), now,
-                               older.describe()));
+        mkc_tb_error(
+            $sformatf(
+            "%s committed in cycle %0d ahead of older %s", op.describe(), now, older.describe()));
         break;
       end
     end
     while (stream_writes[op.stream].size() > 0 && stream_writes[op.stream][0].ack_cycle >= 0 &&
            stream_writes[op.stream][0].ack_cycle < now)
-      void'(stream_writes[op.stream].pop_front());
+    void'(stream_writes[op.stream].pop_front());
   endfunction
 
   // HOME PORTS
@@ -168,14 +181,19 @@ class mkc_sys_board;
     mkc_tb_line_op op;
     if (req.reserved) return;
     if (!write_of_tag.exists(int'(req.tag))) begin
-      mkc_tb_error($sformatf("home %0d got write tag %0d that the bridge never sent", slice,
-                             req.tag));
+      mkc_tb_error($sformatf("home %0d got write tag %0d that the bridge never sent", slice, req.tag
+                   ));
       return;
     end
     op = write_of_tag[int'(req.tag)];
     if (op.line_addr != longint'(req.line_addr) || op.slice != slice) begin
-      mkc_tb_error($sformatf("home %0d got write tag %0d line 0x%0h, sent as %s", slice, req.tag,
-                             req.line_addr, op.describe()));
+      mkc_tb_error($sformatf(
+                   "home %0d got write tag %0d line 0x%0h, sent as %s",
+                   slice,
+                   req.tag,
+                   req.line_addr,
+                   op.describe()
+                   ));
     end
     home_writes[slice][int'(req.tag)].push_back(op);
     home_data_seen[slice][int'(req.tag)].push_back(0);
@@ -202,8 +220,8 @@ class mkc_sys_board;
     op = home_writes[slice][tag][position];
     op.data_cycle = now;
     if (mask !== op.mask || !mkc_tb_masked_equal(data, op.data, op.mask)) begin
-      mkc_tb_error($sformatf("home %0d got data for %s that differs from its W beats", slice,
-                             op.describe()));
+      mkc_tb_error($sformatf(
+                   "home %0d got data for %s that differs from its W beats", slice, op.describe()));
     end
   endfunction
 
@@ -234,8 +252,9 @@ class mkc_sys_board;
   function void home_read_request(int slice, mkc_fab_req_t req);
     if (req.reserved) return;
     if (int'(req.slice) != slice || mkc_tb_slice(req.line_addr, cfg.num_slices) != slice) begin
-      mkc_tb_error($sformatf("home %0d got a read of line 0x%0h for slice %0d", slice,
-                             req.line_addr, req.slice));
+      mkc_tb_error(
+          $sformatf(
+          "home %0d got a read of line 0x%0h for slice %0d", slice, req.line_addr, req.slice));
     end
     home_reads[slice][int'(req.tag)].push_back(longint'(req.line_addr));
   endfunction
@@ -255,8 +274,9 @@ class mkc_sys_board;
     read_flits_checked++;
     if (kind == MEM_READ_SLVERR) begin
       if (dat.status != FAB_DATA_ERR)
-        mkc_tb_error($sformatf("home %0d read of line 0x%0h status %0d, memory said SLVERR", slice,
-                               line, dat.status));
+        mkc_tb_error(
+            $sformatf(
+            "home %0d read of line 0x%0h status %0d, memory said SLVERR", slice, line, dat.status));
       return;
     end
     if (dat.status != FAB_OK) begin
@@ -273,15 +293,23 @@ class mkc_sys_board;
   function void final_check();
     for (int stream = 0; stream < MAX_STREAMS; stream++) begin
       if (home_commits[stream].size() != bridge_commits[stream].size()) begin
-        mkc_tb_error($sformatf("stream %0d: %0d commits sent, %0d applied at the homes", stream,
-                               bridge_commits[stream].size(), home_commits[stream].size()));
+        mkc_tb_error($sformatf(
+                     "stream %0d: %0d commits sent, %0d applied at the homes",
+                     stream,
+                     bridge_commits[stream].size(),
+                     home_commits[stream].size()
+                     ));
         continue;
       end
       foreach (home_commits[stream][position]) begin
         if (home_commits[stream][position] != bridge_commits[stream][position]) begin
-          mkc_tb_error($sformatf("stream %0d: commit %0d applied as %s, sent as %s", stream,
-                                 position, home_commits[stream][position].describe(),
-                                 bridge_commits[stream][position].describe()));
+          mkc_tb_error($sformatf(
+                       "stream %0d: commit %0d applied as %s, sent as %s",
+                       stream,
+                       position,
+                       home_commits[stream][position].describe(),
+                       bridge_commits[stream][position].describe()
+                       ));
           break;
         end
       end

@@ -36,17 +36,25 @@ class mkc_sys_memory;
     if (addr[5:0] != 0 || len != 0 || size != 6 || burst != 1) begin
       mkc_tb_error($sformatf(
                    "home %0d memory %s addr 0x%0h len %0d size %0d burst %0d is not one line",
-                   slice, channel, addr, len, size, burst));
+                   slice,
+                   channel,
+                   addr,
+                   len,
+                   size,
+                   burst
+                   ));
     end
     if (mkc_tb_slice(addr >> OFFSET_W, cfg.num_slices) != slice) begin
-      mkc_tb_error($sformatf("home %0d memory %s for line 0x%0h of another slice", slice, channel,
-                             addr >> OFFSET_W));
+      mkc_tb_error(
+          $sformatf(
+          "home %0d memory %s for line 0x%0h of another slice", slice, channel, addr >> OFFSET_W));
     end
   endfunction
 
   function longint due_after(int id, longint now, mkc_sys_mem_burst list[$]);
     longint due = now + mkc_tb_range(cfg.mem_latency_min, cfg.mem_latency_max);
-    foreach (list[position]) if (list[position].id == id && list[position].due >= due) due = list[position].due + 1;
+    foreach (list[position])
+    if (list[position].id == id && list[position].due >= due) due = list[position].due + 1;
     return due;
   endfunction
 
@@ -88,7 +96,7 @@ class mkc_sys_memory;
       kind         = mkc_sys_error_kind(burst.line);
       burst.resp   = (kind == MEM_READ_SLVERR) ? 2 : 0;
       if (kind == MEM_READ_POISON) burst.poison |= mkc_sys_error_poison(burst.line);
-      burst.due    = due_after(burst.id, now, r_pending);
+      burst.due = due_after(burst.id, now, r_pending);
       r_pending.push_back(burst);
       reads++;
     end

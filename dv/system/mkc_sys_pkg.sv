@@ -23,8 +23,8 @@ package mkc_sys_pkg;
     MEM_READ_POISON
   } mkc_sys_mem_error_e;
 
-  longint error_region_base  = -1;
-  int     error_region_lines = 0;
+  longint error_region_base = -1;
+  int error_region_lines = 0;
 
   function automatic mkc_sys_mem_error_e mkc_sys_error_kind(longint line);
     if (error_region_base < 0 || line < error_region_base ||
