@@ -33,6 +33,9 @@ int             b_count;
 int             r_burst_count;
 int             r_error_beats;
 longint         read_line_cycles[$];
+string          rate_name;  // throughput measured by this test
+bit             rate_on_reads;
+bit             rate_printed;
 
 always @(posedge clk) edge_count <= edge_count + 1;
 
@@ -645,6 +648,7 @@ endfunction
 function automatic void report_rate(input string name, input longint cycles[$], input real target);
   real rate = steady_rate(cycles);
   $display("RESULT %s %0.3f", name, rate);
+  rate_printed = 1;
   if (rate < target)
     mkc_tb_error($sformatf(
                  "%s reached %0.3f lines per cycle over %0d lines, target %0.2f",
@@ -660,6 +664,12 @@ function automatic void finish_test();
   int stores = 0;
   if (test_done) return;
   test_done = 1;
+
+  // a run cut short still reports its figure so far
+  if (rate_name != "" && !rate_printed) begin
+    real rate = rate_on_reads ? steady_rate(read_line_cycles) : steady_rate(board.commit_cycles);
+    $display("RESULT %s %0.3f", rate_name, rate);
+  end
   foreach (agents[port]) begin
     snoops += agents[port].snoops;
     stores += agents[port].stores;

@@ -40,6 +40,7 @@ endtask
 // stream will write, so each write snoops it.
 task automatic test_wr_throughput(bit with_copies);
   int lines = 2048;
+  rate_name = with_copies ? "system_wr_throughput_snoop" : "system_wr_throughput_nocopy";
   start_up();
   traffic.use_streams(1);
   traffic.stream_lines    = lines;
@@ -69,6 +70,8 @@ task automatic test_wr_throughput(bit with_copies);
 endtask
 
 task automatic test_rd_throughput();
+  rate_name     = "system_rd_throughput";
+  rate_on_reads = 1;
   start_up();
   traffic.use_streams(1);
   traffic.use_ids(16);
