@@ -703,6 +703,9 @@ The homes are built with two CPU ports, 32 home trackers, two eviction
 trackers and a 256-set, 4-way snoop filter (configuration ``system_default``),
 because eight homes at the default sizes take too long to build with
 Verilator. The bridge keeps its default size.
+The configuration ``system_small`` shrinks both blocks (eight write and eight
+read trackers, eight home and write trackers, a 16-set, 2-way filter) and runs
+the producer-consumer and error tests only, with far more evictions.
 
 .. list-table::
    :header-rows: 1
@@ -728,6 +731,9 @@ Verilator. The bridge keeps its default size.
    * - ``system_errors``
      - \-
      - The same, with bridge reads of memory lines that fail
+   * - ``system_producer_consumer_small``, ``system_errors_small``
+     - \-
+     - The two runs above at ``system_small``
 
 Throughput is measured as lines per cycle between the 10th and the 90th
 percentile of the commit acknowledges (writes) or of the last R beats of the
