@@ -125,7 +125,7 @@ make lint test elab coverage formal mutants
 | `make elab` | Yosys reads both blocks through slang and checks for latches, loops and drivers | CI |
 | `make coverage` | the runs of `make test` with Verilator line and user coverage, then line and branch figures per unit and every cover point of `dv/coverage/cover_points.list` | CI |
 | `make formal` | the SymbiYosys proofs of *Mackerel-IOCU verification*, section "Formal proofs" | CI |
-| `make mutants` | the one-line faults (deliberate test bugs) of `dv/mutants/table.tsv` and of the joined units of `dv/mutants/home_table.tsv`, each applied to a copy of the tree and run against the test its row names | CI |
+| `make mutants` | the one-line faults (deliberate test bugs) of `dv/mutants/table.tsv` and of `dv/mutants/home_table.tsv` for the units listed in `dv/mutants/home_units.list`, each applied to a copy of the tree and run against the test its row names | CI |
 | `make model` | the rumur protocol models of both blocks | outside CI |
 | `make equiv` | the eqy proofs that mutant rows are equivalent to the design | outside CI |
 | `make synth` | the default bridge through Yosys with the ASAP7 libraries, timed at 333 MHz | outside CI |
