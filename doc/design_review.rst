@@ -210,8 +210,9 @@ The plan of the directory home node was given, with the requirements and the
 bridge's fabric port specification, to a reviewer who had no part in it. The
 reviewer worked ordinary traffic, limits, errors and the budgets through it.
 The plan was changed as stated in the fix column, and *Mackerel home
-interface* describes the fixed design. None of the tests or runs named below
-exists yet. Each is planned and has not been run.
+interface* describes the fixed design. The runs named below are in
+``dv/tests.list`` or ``make model``; a run listed in ``dv/known_failures.list``
+is named as failing.
 
 .. list-table::
    :header-rows: 1
@@ -234,9 +235,10 @@ exists yet. Each is planned and has not been run.
        entries written in the same cycle counted. A request that finds no
        victim or no eviction tracker gives its line to the next waiter and
        goes to the tail of the line's wait chain.
-     - Planned, not yet run: directed test ``home_h1_victim_blocked`` (this
-       sequence with one-way sets), and the message model ``home_message``
-       of ``make model`` with a victim line held blocked by the bridge
+     - ``home_h1_victim_blocked_oneway`` and ``_default`` (this sequence),
+       scenario 2 of the message model ``home_message`` (``make model``),
+       and the victim runs and ``race_flight`` runs of the pipeline unit
+       bench
    * - H2
      - high
      - Eight home trackers and four CPU ports leave three shared trackers
@@ -247,9 +249,9 @@ exists yet. Each is planned and has not been run.
        bridge's write tag count. Trackers past their acknowledge free
        without waiting, so a refused write always gets one. Reads and
        caching requests keep the shared pool with a reserve per port.
-     - Planned, not yet run: directed test ``home_h2_smallest_pools`` (the
-       smallest pools, every bridge write to one slice, strict order with
-       refusals), and ``home_message`` at the smallest pool sizes
+     - ``home_h2_min_pools_minpool`` (failing, listed), the ingress unit
+       runs at the smallest pools (``home_ingress_3``, ``_5``), and the
+       message model ``home_message`` at the smallest pool sizes
    * - H3
      - high
      - A CPU holds X dirty. The bridge's write-partial of X snoops it, and
@@ -259,10 +261,10 @@ exists yet. Each is planned and has not been run.
      - On a link reset a write that has snooped collects every response and
        makes its snoop filter update, then rolls back as an abort would,
        writing the old line when it is dirty.
-     - Planned, not yet run: directed test ``home_h3_link_reset_phases``
-       (the link reset in each phase of a snooping write, checked against
-       the reference model's line values), and ``home_message`` with the
-       link reset during a snooping write
+     - The tracker unit runs ``home_tracker_*`` (the link reset in each
+       phase of a snooping write), scenario 1 of ``home_message``, and
+       ``home_h3_link_phases_default`` and ``_small`` at the home's top
+       level (failing, listed)
    * - H4
      - medium
      - A bridge write is acknowledged and its tag reused. Its memory B then
@@ -273,9 +275,10 @@ exists yet. Each is planned and has not been run.
      - A timeout after the requester has its answer is only logged as
        fatal, with ``irq_fatal``. A timed-out tracker keeps its index and
        line until its missing responses arrive and are dropped.
-     - Planned, not yet run: directed tests ``home_h4_missing_b_after_commit``,
-       ``home_h4_missing_r`` and ``home_h4_missing_snoop``, each followed by
-       reuse of the tag
+     - The tracker unit runs ``home_tracker_*`` (a missing B after a
+       commit, a missing R and a missing snoop response, each followed by
+       reuse of the tag), and ``home_h4_timeouts_default`` at the home's top
+       level (failing, listed)
    * - H5
      - medium
      - Every caching request reads and writes the snoop filter once. With two
@@ -287,6 +290,6 @@ exists yet. Each is planned and has not been run.
        queue.
      - Runs ``home_pipeline_h5_throughput_default`` and
        ``home_pipeline_h5_throughput_2_default`` (allocating misses over
-       random sets, reporting requests per cycle and the deepest bank queue).
-       Planned, not yet run: the pipeline model ``home_pipeline`` of
-       ``make model``
+       random sets, reporting requests per cycle and the deepest bank queue),
+       ``home_h5_alloc_rate_default`` at the home's top level, and the
+       pipeline model ``home_pipeline`` of ``make model``

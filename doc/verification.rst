@@ -820,6 +820,59 @@ Make targets
 When ``test`` and ``coverage`` are given together, the tests run once,
 instrumented, inside ``coverage``, with the same PASS and FAIL lines.
 
+Coverage
+========
+
+Coverage per unit from ``make coverage``. Verilator counts procedural lines and
+the arms of every ``if``, ``case`` and ``?:``, and continuous assignments carry
+no points. A point counts when any run of any configuration hits it. The home
+node is printed apart and is not in the total until every home unit runs at the
+home's top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Unit
+     - Lines
+     - Branches
+   * - Front end
+     - 100.0% (298/298)
+     - 100.0% (124/124)
+   * - Ordering engine
+     - 99.4% (314/316)
+     - 99.3% (145/146)
+   * - Write tracker
+     - 100.0% (162/162)
+     - 98.6% (69/70)
+   * - Read tracker
+     - 100.0% (366/366)
+     - 100.0% (150/150)
+   * - Fabric port
+     - 100.0% (340/340)
+     - 100.0% (114/114)
+   * - Containment
+     - 95.3% (301/316)
+     - 100.0% (102/102)
+   * - Registers
+     - 100.0% (118/118)
+     - 100.0% (53/53)
+   * - Common
+     - 100.0% (72/72)
+     - 100.0% (40/40)
+   * - Bridge total
+     - 99.1% (1,971/1,988)
+     - 99.7% (797/799)
+   * - Home node
+     - 98.3% (2,753/2,802)
+     - 95.6% (908/950)
+
+The 15 containment lines that no run reaches are the bodies of three constant
+functions that build the source masks of the log lookups. They are evaluated at
+elaboration, so Verilator never counts them as executed. No cover point or
+directed test yet reaches the new cases in which a record is lost for want of a
+line lookup (two events on one lookup within two cycles).
+
 Status
 ======
 

@@ -129,6 +129,8 @@ if [[ -f $equivalent ]]; then
       echo "FAIL mutants: equivalence proof $proof of $id is missing"
       exit 1
     fi
+    # Proofs of the other block's rows share the file and are left out.
+    [[ " $(echo $selected) " == *" $id "* ]] || continue
     proved[$id]=$proof
   done < "$equivalent"
 fi

@@ -105,7 +105,15 @@ Features, as specified in *Mackerel home interface* (`doc/home_interface.rst`):
 | EVICT_TRACKERS | 4 | 1 to 4 |
 | SF_SETS x SF_WAYS | 1024 x 8 | 4 x 1 to 2048 x 16 |
 
-Status: PENDING_HOME_STATUS
+All eight units are in RTL and wired into `mkc_home`, and seven have a testbench of
+their own (the registers are tested through the home's bench). The home's bench has a
+bridge-side requester model, caching agents with small caches, a memory model with random
+latency, errors and poison, the reference model and a coherence checker; 27 of its 44 runs
+pass, among them every directed flow, eviction, error and register test and random traffic
+at three sizes. The system bench (`dv/system/`: the bridge, eight homes, a memory model per
+home, caching agents and a CPU observer) passes its runs and measures the system targets.
+The random runs at the mixed and smallest pool sizes, the link reset, the main reset and
+the timeouts still fail; see the known issues.
 
 The home's documents are *Mackerel home interface*, *Mackerel home design*
 (`doc/home_design.rst`) and *Home protocol models*.
@@ -141,7 +149,36 @@ line numbers of rows whose text has moved. Build products go to `build/`. `make 
 
 Each figure names the make target that measured it.
 
-PENDING_RESULTS
+| figure | target | measured | measured by |
+|---|---|---|---|
+| strictly ordered full-line writes, one stream, 8 slices, completion 30 to 60 cycles | 0.9 lines per cycle | 0.918, tracker lifetime 70.0 cycles | `make test` (`top_wr_throughput_default`) |
+| the same with 10% of requests retried | 0.75 lines per cycle | 0.770, tracker lifetime 83.8 cycles | `make test` (`top_wr_throughput_retry_default`) |
+| reads, 16 random IDs, bursts of 1 to 8 lines, latency 60 to 100 | 0.9 lines per cycle | 0.951, slot lifetime 100.5 cycles | `make test` (`top_rd_throughput_default`) |
+| strict reads and writes in one stream at once | 0.66 lines per cycle each way | writes 0.700, reads 0.699 | `make test` (`top_mixed_throughput_default`) |
+| commit rate of the ordering engine with every completion present | 1 line per cycle | 1.000 at 8, 32, 64 and 128 write trackers | `make test` (`order_engine_*`) |
+| failing completion at the fabric port to `irq` | 16 cycles | 6 cycles, worst over every failing completion of the 39 runs that print it | `make test` (`RESULT irq_latency_max`) |
+| tests of both blocks | every run passes or is a listed known failure | 275 runs (unit, top level, home, system; 14 configurations): 253 pass, 22 are listed known failures (2 of the bridge, 20 of the home) | `make test` |
+| line and branch coverage of the bridge's RTL, exclusions with reasons | 90% each | lines 99.1% (1,971 of 1,988), branches 99.7% (797 of 799), 2 exclusions; per unit in *Mackerel-IOCU verification*, section "Coverage" | `make coverage` |
+| cover points of the test plan | every one hit | 93 of 93 | `make coverage` |
+| properties proved at small sizes | every proof passes | 19 of 19 pass: ordering engine (age, fence, CAM, progress, line ownership), containment hold, top-level commit order and responses (BMC, depths 24, 15 and 17), tags, fabric credits and resend, with their cover runs; listed in *Mackerel-IOCU verification*, section "Formal proofs" | `make formal` |
+| one-line RTL faults of the bridge's mutant table, each run against its named test | 30, at most 2 waived | 31 rows (30 drawn, m035 added by hand): 29 killed, m013 proved equivalent by eqy, m024 waived with its reason |  `make mutants` |
+| one-line RTL faults of the home's mutant table | 30, at most 2 waived | 30 rows drawn; the 6 rows of the units that have joined CI (data buffer, egress, memory port, snoop unit) killed; the rest not yet in CI, see known issues |  `make mutants` |
+| mutant m013 equivalent to the design (4 write and 4 read trackers, 1 stream) | proof | proved by eqy | `make equiv` |
+| bridge message model (2 streams, 2 slices, 3 write tags, 1 read tag) | no error, no deadlock | 3,328,046 states, no error | `make model` |
+| bridge commit pipeline cycle model (1 stream, 3 tags, 1 fence entry) | no error, no deadlock | 453,206 states, no error | `make model` |
+| home message model, scenario 1 (one line, link reset in a snooping write) | no error, no deadlock | 825,717 states, no error | `make model` |
+| home message model, scenario 2 (one-way set, victim line blocked by the bridge) | no error, no deadlock | 337,843 states, no error | `make model` |
+| home message model, scenario 3 (one-way set, read and write refusals at once) | no error, no deadlock | 454,917 states, no error | `make model` |
+| home pipeline cycle model (one set of two ways, two trackers, eviction tracker) | no error, no deadlock | 908,620 states, no error; each of its four pipeline rules needed | `make model`, `make -C model pipeline-rules` |
+| containment unit alone, default configuration, before placement | under 30,000 cells | 58,568 cells (was 123,054) | `make -C syn cut_synth CUT=containment_default` |
+| fabric port alone, default configuration, before placement | under 35,000 cells | 33,751 cells (was 59,572) | `make -C syn cut_synth CUT=fabric_port_default` |
+| default design at 333 MHz, ASAP7, before placement | no negative slack | not re-run since the containment and fabric port rework; the last run, before them and five smaller fixes, had worst setup slack +0.492 ns (WC), hold -0.002 ns (BC, before clock tree and hold repair) and 519,312 cells | `make synth` |
+| layout of the ordering engine at 16 write and 24 read trackers and 4 streams (35,963 cells), 3,000 ps | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | setup +0.406 ns (WC) and +1.442 ns (BC), hold +0.063 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets | `make pnr` (cut `order_16x24x4`) |
+| layout of the other six cuts | the same | no result; see known issues | `make pnr` |
+| synthesized netlist of the small configuration against the top-level testbench in Verilator | passes | `top_rand_small` passed before the containment and fabric port rework; not re-run | `make pnr` (`dv/gate/run.sh`) |
+| home: one request per cycle into the pipeline over random sets, no eviction, with every update write | 1 per cycle | 1.000 at every seed run (`home_pipeline_h5_throughput_default`, `_2_default`, deepest bank queue 4 and 5 of 12); 1.000 at the home top level | `make test` (`home_pipeline_h5_throughput_*`, `home_h5_alloc_rate_default`) |
+| home: the home's top-level runs | every run passes | 44 runs: 27 pass (every directed flow, eviction, H1, H5, register, memory error, poison and irq run, and random runs at the default, small and large sizes), 17 fail and are listed | `make test` (`home_*`) |
+| system: bridge and eight homes | 0.9 lines per cycle of strict writes, with and without CPU copies, and of reads | strict writes without CPU copies 1.000, with every line held by an agent 0.991, reads over 16 IDs 0.998; the producer-consumer and error runs pass with the CPU observer checking. The write figure above the bridge's own 0.918 has not been cross-checked against the bridge bench | `make test` (`system_*`) |
 
 ## Known issues
 
@@ -150,4 +187,91 @@ runs listed in `dv/known_failures.list` are reported as XFAIL and do not fail `m
 known issue of the bridge corrupts data or hangs it while the home keeps its obligations in
 *Mackerel-IOCU interface*.
 
-PENDING_KNOWN
+Failing tests of the bridge:
+
+- `top_w_ahead_of_aw_default` and `top_w_ahead_of_aw_small`. Every write commits its own
+  data, but W data never completes in the cycle its tag is allocated, so the test's own check
+  on that point fails. Line assembly merges the W beats of an op only after the write
+  splitter has issued it with its tag (*Mackerel-IOCU design*, section "Line assembly and the
+  write buffer"), so the point may not be reachable at all.
+
+Missed targets and parts not run, bridge:
+
+- Containment is 58,568 cells against its budget of 30,000 after one redesign of its line
+  capture (from 123,054). The timeout deadlines of the 160 trackers take about 25,000 of
+  them, the log lookups 10,800 and the log FIFO 5,100.
+- `make synth` has not been run since the containment and fabric port rework and five
+  smaller fixes. The last run met setup (+0.492 ns) and missed hold before clock tree and
+  hold repair by 0.002 ns into the register-file macros.
+- `make pnr` has not run end to end. Only the ordering engine cut has a result. The front end
+  cut (`frontend_small`) has run three times without a result: the first stopped in
+  floorplan, the second and third were stopped in detail routing (the third after its first
+  optimization iteration, 5,606 violations left), and its best figure is +1.109 ns worst
+  setup slack at the slow corner after global routing. The read tracker cut
+  (`rd_tracker_24x4`) was stopped in its first detail routing iteration with +0.924 ns after
+  global routing. The register cut (`regs_default`) was killed in detail routing when the
+  machine ran out of memory. The write tracker, fabric port and containment cuts have not
+  been started.
+- The gate-level checks ran before the containment and fabric port rework and have not been
+  repeated.
+- Mutant m024 stays waived by argument: an eqy run at the small configuration on the
+  flattened bridge did not get past partitioning in 30 minutes.
+- The top-level proofs are bounded: commit order at depth 24, B at 15, R at 17. They rule
+  out extra, early and misplaced responses, not a missing one, which the reference model
+  checks at the end of every top-level test. Line ownership, tags and credits are proved on
+  the units that implement them, with their neighbours replaced by assumptions that the
+  top-level tests check as assertions. The resend bound is a BMC at depth 14.
+- The state counts of the home's models come from rumur runs of the committed model files on
+  two threads of a loaded machine (190 to 310 seconds each), with the scenario set as `make
+  model` sets it; `make model` itself was not run end to end after the home models were
+  added, and the bridge's two models were last run for release 1.0.
+- The gate-level checks leave out the bound checkers and the tests that reach into RTL names
+  (RAM injection, count presets and the reach counts of directed tests).
+
+Weaknesses of the bridge found by reasoning or by a probe:
+
+- An error completion of a write that was already aborted counts as a new failure, as the
+  specification says, so a re-enable before the stream is idle can contain it again.
+- A tracker whose late messages never come is never freed, as the specification allows. A
+  home that breaks its obligations in this way can use up every tag of a kind.
+- The reference model cannot see when an unsent tracker became ready, so it accepts a wide
+  window for unsent timeouts and their counters. Its read fence still counts a write that
+  failed before the AR, with no completion yet, as part of the fence, which the
+  specification treats as dropped; no run has shown the case.
+- `top_rand_errors_drop_mixed` failed from the release until the reference model learned that
+  a strict write accepted after a re-enable does not wait for an older write that failed
+  before its AW. The release notes had claimed that every run passed.
+- Row m035 of the bridge's mutant table was added by hand from a probe of the untagged read count, not drawn; the other rows were drawn by `dv/mutants/draw.sh`.
+
+Home node (under construction):
+
+- 17 of the 44 top-level runs of the home fail and are listed with the symptom of their last
+  diagnosis: requests refused after the home served them (random runs at the mixed and
+  minimum-pool sizes, H2), evictions while a set has a free way, the link reset (H3, reset
+  runs: stale transactions after the rollback, no I/O credit after an idle link reset), a
+  missing B after a commit that hangs the line (H4), log records after a main reset, and the
+  order of two protocol records injected two cycles apart.
+- `home_pipeline_abandon_2_small` and `_mixed` fail in the pipeline's unit bench after
+  abandoned bridge requests: a request taken without waiting while another is on its line, and
+  a victim whose line has a released waiter that has not re-entered the hazard stage.
+- `home_ref`, the self-test of the home's reference model, fails since the coherence checker
+  was changed for the random runs (snoop data held against the copy at the snoop, a store
+  after SnpOnce kept as the latest value): five of its legal sequences are rejected. This
+  run passed before the change.
+- Targets not yet measured: the home's latency bounds (grant within 6 cycles, first message
+  within 9, memory AR within 9, completion 4 cycles after the last data, first data flit 4
+  cycles after memory R, failing memory response to irq within 16). `make synth` has not run
+  on the home; the synthesis cuts of the pipeline and the ingress did not finish (Yosys spent
+  over 30 minutes in ABC on the hazard CAM, and the ingress's queues and refusal numbers are
+  flop arrays over the 4,096-bit memory limit that should move behind the RAM wrapper).
+- Mutants: the home's table of 30 rows is drawn; the rows of the data buffer, egress, memory
+  port and snoop unit (6 rows) run in CI and are killed. Of the others, h007, h009, h021,
+  h022 and h026 (pipeline) and h005 (tracker) were killed in runs by hand; h006 and h010
+  (tracker) survive; h008 (pipeline) hangs its unit bench, which has no cycle bound while it
+  issues requests; h011, h012, h013 to h017 and h023 to h030 have not been run since their
+  units changed or at all; h018 is waived by argument. The pipeline, tracker, ingress and
+  register rows are therefore not yet in CI.
+- Coverage of the home (lines 98.3%, branches 95.6% in `make coverage`) is printed but not yet
+  held to the 90% targets, and the home has no formal proofs yet.
+- A clean-clone `.ci/run` now takes about 61 minutes on 8 cores, over the 45-minute
+  aim, mostly the Verilator builds of the home and system benches.
