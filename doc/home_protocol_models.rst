@@ -89,12 +89,12 @@ Checks
        quiescence can be reached from every state, and a state without an
        enabled rule is reported.
 
-Three home rules can be switched off in the model's constants, and each then
-produces the case it guards: a victim never has a transaction
+Three home rules are constants of the model: a victim never has a transaction
 (``VICTIM_SKIPS_BUSY_LINE``, design review row H1), a request on a tag whose
 acknowledge is outstanding waits (``HOME_WAITS_ON_AGENT_TAG``), and grants to
 the I/O port follow its refusal order over both lanes
-(``IO_GRANTS_IN_REFUSAL_ORDER``).
+(``IO_GRANTS_IN_REFUSAL_ORDER``). The runs with each of them switched off, which
+should reach the case the rule guards, have not been made yet.
 
 Left out
 --------
