@@ -195,11 +195,11 @@ Findings
 Results
 =======
 
-Each run took 190 to 310 seconds on two threads of a machine busy with other
-jobs. ``make model`` gives rumur every core. Scenarios 2 and 3 were cut to two
-agent requests, and the link reset left to scenario 1, after runs with three
-requests and a link reset passed 6.8 million states without an end in 600
-seconds.
+``make model`` ran every model in 17 to 45 seconds on eight cores, and the
+whole target in under six minutes with the C compiles. Scenarios 2 and 3 were
+cut to two agent requests, and the link reset left to scenario 1, after runs
+with three requests and a link reset passed 6.8 million states without an end
+in 600 seconds on two threads.
 
 .. list-table::
    :header-rows: 1

@@ -164,12 +164,12 @@ Each figure names the make target that measured it.
 | one-line RTL faults of the bridge's mutant table, each run against its named test | 30, at most 2 waived | 31 rows (30 drawn, m035 added by hand): 29 killed, m013 proved equivalent by eqy, m024 waived with its reason |  `make mutants` |
 | one-line RTL faults of the home's mutant table | 30, at most 2 waived | 30 rows drawn; the 6 rows of the units that have joined CI (data buffer, egress, memory port, snoop unit) killed; the rest not yet in CI, see known issues |  `make mutants` |
 | mutant m013 equivalent to the design (4 write and 4 read trackers, 1 stream) | proof | proved by eqy | `make equiv` |
-| bridge message model (2 streams, 2 slices, 3 write tags, 1 read tag) | no error, no deadlock | 3,328,046 states, no error | `make model` |
-| bridge commit pipeline cycle model (1 stream, 3 tags, 1 fence entry) | no error, no deadlock | 453,206 states, no error | `make model` |
-| home message model, scenario 1 (one line, link reset in a snooping write) | no error, no deadlock | 825,717 states, no error | `make model` |
-| home message model, scenario 2 (one-way set, victim line blocked by the bridge) | no error, no deadlock | 337,843 states, no error | `make model` |
-| home message model, scenario 3 (one-way set, read and write refusals at once) | no error, no deadlock | 454,917 states, no error | `make model` |
-| home pipeline cycle model (one set of two ways, two trackers, eviction tracker) | no error, no deadlock | 908,620 states, no error; each of its four pipeline rules needed | `make model`, `make -C model pipeline-rules` |
+| bridge message model (2 streams, 2 slices, 3 write tags, 1 read tag) | no error, no deadlock | 3,328,046 states, no error, 43 s | `make model` |
+| bridge commit pipeline cycle model (1 stream, 3 tags, 1 fence entry) | no error, no deadlock | 453,206 states, no error, 33 s | `make model` |
+| home message model, scenario 1 (one line, link reset in a snooping write) | no error, no deadlock | 825,717 states, no error, 45 s | `make model` |
+| home message model, scenario 2 (one-way set, victim line blocked by the bridge) | no error, no deadlock | 337,843 states, no error, 17 s | `make model` |
+| home message model, scenario 3 (one-way set, read and write refusals at once) | no error, no deadlock | 454,917 states, no error, 28 s | `make model` |
+| home pipeline cycle model (one set of two ways, two trackers, eviction tracker) | no error, no deadlock | 908,620 states, no error, 32 s; each of its four pipeline rules needed | `make model`, `make -C model pipeline-rules` |
 | containment unit alone, default configuration, before placement | under 30,000 cells | 58,568 cells (was 123,054) | `make -C syn cut_synth CUT=containment_default` |
 | fabric port alone, default configuration, before placement | under 35,000 cells | 33,751 cells (was 59,572) | `make -C syn cut_synth CUT=fabric_port_default` |
 | default design at 333 MHz, ASAP7, before placement | no negative slack | not re-run since the containment and fabric port rework; the last run, before them and five smaller fixes, had worst setup slack +0.492 ns (WC), hold -0.002 ns (BC, before clock tree and hold repair) and 519,312 cells | `make synth` |
@@ -221,10 +221,6 @@ Missed targets and parts not run, bridge:
   checks at the end of every top-level test. Line ownership, tags and credits are proved on
   the units that implement them, with their neighbours replaced by assumptions that the
   top-level tests check as assertions. The resend bound is a BMC at depth 14.
-- The state counts of the home's models come from rumur runs of the committed model files on
-  two threads of a loaded machine (190 to 310 seconds each), with the scenario set as `make
-  model` sets it; `make model` itself was not run end to end after the home models were
-  added, and the bridge's two models were last run for release 1.0.
 - The gate-level checks leave out the bound checkers and the tests that reach into RTL names
   (RAM injection, count presets and the reach counts of directed tests).
 
