@@ -26,10 +26,12 @@ case $block in
   bridge)
     [[ -n $table ]] || table=$root/dv/mutants/table.tsv
     [[ -n $waivers ]] || waivers=$root/dv/mutants/waivers.tsv
+    equivalent=$root/dv/mutants/equivalent.tsv
     build=${BUILD:-$root/build}/mutants ;;
   home)
     [[ -n $table ]] || table=$root/dv/mutants/home_table.tsv
     [[ -n $waivers ]] || waivers=$root/dv/mutants/home_waivers.tsv
+    equivalent=$root/dv/mutants/home_equivalent.tsv
     build=${BUILD:-$root/build}/mutants/home ;;
   *) echo "FAIL mutants: unknown block $block"; exit 1 ;;
 esac
@@ -121,7 +123,6 @@ fi
 # EQUIVALENT ROWS
 # A survivor proved equivalent by the eqy proof its row names (make equiv) is no waiver.
 declare -A proved=()
-equivalent=$(dirname "$table")/equivalent.tsv
 if [[ -f $equivalent ]]; then
   while IFS=$'\t' read -r id proof; do
     [[ -z $id || $id == id || $id == \#* ]] && continue
@@ -129,8 +130,6 @@ if [[ -f $equivalent ]]; then
       echo "FAIL mutants: equivalence proof $proof of $id is missing"
       exit 1
     fi
-    # Proofs of the other block's rows share the file and are left out.
-    [[ " $(echo $selected) " == *" $id "* ]] || continue
     proved[$id]=$proof
   done < "$equivalent"
 fi
