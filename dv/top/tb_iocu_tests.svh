@@ -115,6 +115,7 @@ task automatic run_test();
     "log_balance":       test_log_balance(0);
     "log_events":        test_log_balance(1);
     "log_overflow_saturate": test_log_overflow_saturate();
+    "fabric_error_burst": test_fabric_error_burst();
     "stream_idle":       test_stream_idle();
     "rbuf_errors":       test_rbuf_errors();
     "axi_bursts":        test_axi_bursts();

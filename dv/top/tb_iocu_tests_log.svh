@@ -10,6 +10,7 @@ function automatic void configure_log_test();
       cfg.cpu_poll_percent = 0;
       cfg.set_rd_latency(20, 40);
     end
+    "fabric_error_burst": cfg.cpu_poll_percent = 0;
     default: ;
   endcase
 endfunction
@@ -282,4 +283,125 @@ task automatic test_log_overflow_saturate();
   if (longint'(value) != expected) begin
     mkc_tb_error($sformatf("LOG_OVERFLOW 0x%08h, expected 0x%08h", value, expected));
   end
+endtask
+
+// PROTOCOL ERROR BURSTS
+// With every RX credit back, the home sends unexpected messages for a tag above every tracker on
+// one, two or all three receive channels, in each of a run of consecutive cycles: a data-buffer
+// grant, a completion with a data error and an OK read flit. Each message is an event of
+// stream 0, so COUNTER[8], S_ERR_COUNT[0] and the count in S_STATUS[0] grow by one per message,
+// read 60 and again 660 cycles after the last one. The log holds 16 records, and every record it
+// did not take counts in LOG_OVERFLOW and sets INT_STATUS bit 15.
+localparam int BURST_TAG = 250;
+localparam int LOG_ENTRIES = 16;
+
+typedef struct {
+  longint      counter;
+  longint      stream_count;
+  longint      status_count;
+  longint      overflow;
+  int          in_log;
+  logic [31:0] int_status;
+} mkc_tb_error_counts_t;
+
+task automatic read_error_counts(output mkc_tb_error_counts_t counts);
+  logic [31:0] value;
+  read_register(int'(REG_COUNTER_BASE) + 4 * int'(ERR_PROTOCOL), value);
+  counts.counter = longint'(value);
+  read_register(stream_block(0) + int'(SREG_ERR_COUNT), value);
+  counts.stream_count = longint'(value);
+  read_register(stream_block(0) + int'(SREG_STATUS), value);
+  counts.status_count = longint'(value[31:16]);
+  read_register(int'(REG_LOG_OVERFLOW), value);
+  counts.overflow = longint'(value);
+  read_register(int'(REG_LOG_STATUS), value);
+  counts.in_log = int'(value[15:8]);
+  read_register(int'(REG_INT_STATUS), counts.int_status);
+endtask
+
+function automatic void check_error_burst(mkc_tb_error_counts_t earlier,
+                                          mkc_tb_error_counts_t later, int sent, string what);
+  longint      counted = later.counter - earlier.counter;
+  longint      lost = later.overflow - earlier.overflow;
+  logic [31:0] status_expected = (32'(1) << ERR_PROTOCOL) | ((lost > 0) ? 32'h8000 : 32'h0);
+  $display("RESULT fabric_error_burst %s sent=%0d counted=%0d stream=%0d logged=%0d lost=%0d",
+           what, sent, counted, later.stream_count - earlier.stream_count, later.in_log, lost);
+  if (counted != sent)
+    mkc_tb_error($sformatf("%s: COUNTER[8] grew by %0d, expected %0d", what, counted, sent));
+  if (later.stream_count - earlier.stream_count != sent) begin
+    mkc_tb_error($sformatf("%s: S_ERR_COUNT[0] grew by %0d, expected %0d", what,
+                           later.stream_count - earlier.stream_count, sent));
+  end
+  if (later.status_count - earlier.status_count != sent) begin
+    mkc_tb_error($sformatf("%s: the count in S_STATUS[0] grew by %0d, expected %0d", what,
+                           later.status_count - earlier.status_count, sent));
+  end
+  if (later.in_log > LOG_ENTRIES || longint'(later.in_log) + lost != sent) begin
+    mkc_tb_error($sformatf("%s: %0d records in the log and %0d lost, expected %0d in all",
+                           what, later.in_log, lost, sent));
+  end
+  if (later.int_status != status_expected) begin
+    mkc_tb_error($sformatf("%s: INT_STATUS 0x%08h with %0d records lost, expected 0x%08h", what,
+                           later.int_status, lost, status_expected));
+  end
+endfunction
+
+task automatic error_burst_round(logic [2:0] channels, int cycles);
+  mkc_tb_home_kind_e    kinds[3] = '{HOME_GRANT, HOME_COMPLETION, HOME_READ_DATA};
+  int                   statuses[3] = '{FAB_OK, FAB_DATA_ERR, FAB_OK};
+  mkc_tb_home_msg       messages[$];
+  mkc_tb_error_counts_t earlier;
+  mkc_tb_error_counts_t later;
+  longint               first_due;
+  int                   sent = 0;
+  string                what = $sformatf("channels=%03b cycles=%0d", channels, cycles);
+
+  read_error_counts(earlier);
+  if (earlier.in_log != 0 || earlier.int_status != 0 || irq) begin
+    mkc_tb_error($sformatf("%s: %0d records in the log, INT_STATUS 0x%08h before the burst",
+                           what, earlier.in_log, earlier.int_status));
+  end
+  first_due = edge_count + 4;
+  for (int offset = 0; offset < cycles; offset++) begin
+    for (int channel = 0; channel < 3; channel++) begin
+      if (!channels[channel]) continue;
+      messages.push_back(home.inject_stray(kinds[channel], 0, BURST_TAG, statuses[channel],
+                                           first_due + offset));
+      ref_model.expect_record(ERR_PROTOCOL, 0, 0, 0, 0, first_due + offset, 1);
+      sent++;
+    end
+  end
+  irq_pending.push_back(first_due);
+
+  while (edge_count < first_due + cycles - 1 + 60) wait_cycles(1);
+  foreach (messages[index]) begin
+    if (messages[index].port_cycle != messages[index].due) begin
+      mkc_tb_error($sformatf("%s: the home sent message %0d in cycle %0d, planned %0d", what,
+                             index, messages[index].port_cycle, messages[index].due));
+    end
+  end
+  read_error_counts(later);
+  check_error_burst(earlier, later, sent, {what, " wait=60"});
+  while (edge_count < first_due + cycles - 1 + 660) wait_cycles(1);
+  read_error_counts(later);
+  check_error_burst(earlier, later, sent, {what, " wait=660"});
+  drain_log();
+  clear_interrupts();
+  wait_cycles(4);
+  if (irq) mkc_tb_error($sformatf("%s: irq high after INT_STATUS was cleared", what));
+endtask
+
+task automatic test_fabric_error_burst();
+  logic [2:0] controls[6] = '{3'b001, 3'b010, 3'b100, 3'b011, 3'b101, 3'b110};
+  start_up();
+  if (NUM_WR_TRACKERS + NUM_RD_TRACKERS > BURST_TAG) begin
+    mkc_tb_error("every tag up to the burst tag names a tracker in this configuration");
+    return;
+  end
+  wait_cycles(20);
+  for (int cycles = 1; cycles <= 6; cycles++) begin
+    error_burst_round(3'b111, cycles);
+    foreach (controls[index]) error_burst_round(controls[index], cycles);
+  end
+  check_counters();
 endtask
