@@ -74,7 +74,7 @@ function automatic void configure_test();
     "drain_reenable", "relaxed_fence", "wbuf_ded", "unsplit_at_failure",
     "split_abort_flag": configure_error_test();
     "rbuf_errors", "axi_bursts", "axi_limits", "regs_walk", "log_full", "int_clear_race",
-    "w_ahead_of_aw", "untagged_read_lines": configure_axi_test();
+    "w_ahead_of_aw", "untagged_read_lines", "b_held_long": configure_axi_test();
     default: ;
   endcase
 endfunction
@@ -124,6 +124,7 @@ task automatic run_test();
     "log_full":          test_log_full();
     "int_mask_reserved": test_int_mask_reserved();
     "int_clear_race":    test_int_clear_race();
+    "b_held_long":       test_b_held_long();
     "fabric_status":        test_fabric_status();
     "fabric_credit_starve": test_fabric_credit_starve();
     "fabric_trackers_full": test_fabric_trackers_full();

@@ -33,6 +33,14 @@ function automatic void configure_axi_test();
       cfg.rready_percent   = 100;
       cfg.cpu_poll_percent = 0;
     end
+    "b_held_long": begin
+      cfg.aw_valid_percent = 100;
+      cfg.w_valid_percent  = 100;
+      cfg.bready_percent   = 100;
+      cfg.w_lag_max        = 0;
+      cfg.cpu_poll_percent = 0;
+      cfg.set_wr_latency(2, 6);
+    end
     default: ;
   endcase
 endfunction
@@ -1067,4 +1075,60 @@ task automatic test_untagged_read_lines();
   wait_cycles(8);
   check_counters();
   expect_reached("untagged_ops_accumulate");
+endtask
+
+// ONE B HELD WHILE MANY PASS
+// Stream 0 is in late B mode with no timeout, and the home keeps back the completion of one
+// single-line write of stream 0 with AWID 1000. Single-line writes of the other streams with
+// IDs 0 to 15, or relaxed writes of stream 0 on a one-stream build, then pass it, each answered
+// at once, with about four of them open at a time. The held completion is let go at the end.
+// Every burst must get its B in ID order, the held one only after its acknowledge.
+localparam int HELD_ID = 1000;
+localparam int PASSING_OPEN = 4;
+
+task automatic test_b_held_long();
+  longint      held_line = fresh_line();
+  mkc_tb_burst held;
+  mkc_tb_burst passing[$];
+  int          b_before;
+  int          waited = 0;
+  longint      release_cycle;
+  start_up();
+  write_late_mode(0, 1);
+  set_timeout(0, 0);
+  void'(plan_home_line(held_line, 1, FAB_OK, -1, 1, 0));
+  held = traffic.make_full_write(0, held_line, 1, HELD_ID, 0);
+  traffic.aw_queue.push_back(held);
+  wait_data_in(held_line, "held write");
+  b_before = ref_model.b_count;
+
+  for (int index = 0; index < cfg.num_bursts && !test_done; index++) begin
+    int          stream = (NUM_STREAMS > 1) ? 1 + index % (NUM_STREAMS - 1) : 0;
+    mkc_tb_burst burst = traffic.make_full_write(stream, fresh_line(), 1, index % 16,
+                                                 NUM_STREAMS == 1);
+    while (passing.size() - (ref_model.b_count - b_before) >= PASSING_OPEN && !test_done)
+      wait_cycles(1);
+    passing.push_back(burst);
+    traffic.aw_queue.push_back(burst);
+  end
+  while (ref_model.b_count - b_before < passing.size() && waited++ < 4000 && !test_done)
+    wait_cycles(1);
+  if (ref_model.b_count - b_before != passing.size()) begin
+    mkc_tb_error($sformatf("%0d of %0d passing bursts got their B", ref_model.b_count - b_before,
+                           passing.size()));
+  end
+  if (held.responded) mkc_tb_error("the held burst got its B before its completion");
+
+  release_cycle = edge_count + 2;
+  release_held_line(held_line, FAB_OK, release_cycle, "held write");
+  wait_quiet();
+  if (!held.responded || held.resp_cycle <= release_cycle || !held.ops[0].committed) begin
+    mkc_tb_error($sformatf("held burst: B %0d in cycle %0d, committed %0d, completion in cycle %0d",
+                           held.responded, held.resp_cycle, held.ops[0].committed, release_cycle));
+  end
+  foreach (passing[index]) begin
+    if (!passing[index].ops[0].committed)
+      mkc_tb_error($sformatf("%s did not commit", passing[index].describe()));
+  end
+  $display("RESULT b_held_long passing=%0d held_b_cycle=%0d", passing.size(), held.resp_cycle);
 endtask
