@@ -100,7 +100,7 @@ package mkc_pkg;
   localparam int unsigned FE_ERR_PORTS = 3;  // write buffer correction, device poison, stream range
   localparam int unsigned WT_ERR_PORTS = 1;  // unexpected completion
   localparam int unsigned RT_ERR_PORTS = 3;  // arriving data, R read, timeout
-  localparam int unsigned FP_ERR_PORTS = 1;  // unexpected grant or retry
+  localparam int unsigned FP_ERR_PORTS = 3;  // unexpected request, response and data message
 
   // abort broadcast from containment
   typedef struct packed {

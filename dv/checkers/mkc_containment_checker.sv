@@ -6,7 +6,7 @@ module mkc_containment_checker
   parameter int unsigned NUM_WR_TRACKERS = 64,
   parameter int unsigned NUM_RD_TRACKERS = 96,
   parameter int unsigned NUM_STREAMS     = 32,
-  parameter int unsigned NUM_SOURCES     = 11
+  parameter int unsigned NUM_SOURCES     = 13
 ) (
   input logic                       clk,
   input logic                       rst_n,

@@ -95,7 +95,6 @@ module mkc_fabric_port
   mkc_tag_t            rd_lane_link [NRD];
   mkc_idx_event_t      wr_lane_rx_sent;
   mkc_idx_event_t      rd_lane_rx_sent;
-  mkc_err_event_t      rx_cu_err_q;
   logic                retry_event;
   mkc_slice_t          retry_slice;
   mkc_slice_t          data_slice;
@@ -259,10 +258,8 @@ module mkc_fabric_port
     .rx_dat           (fp_rt_rx_dat),
     .rx_data          (fp_rt_rx_data),
     .rx_poison        (fp_rt_rx_poison),
-    .rx_err_q         (rx_cu_err_q)
+    .rx_err_q         (fp_cu_err)
   );
-
-  assign fp_cu_err[0] = rx_cu_err_q;
 
   // REQUEST SLICES
   mkc_fp_slice_table #(

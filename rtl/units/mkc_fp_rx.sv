@@ -36,15 +36,11 @@ module mkc_fp_rx
   output mkc_rx_dat_t                rx_dat,
   output logic [DATA_WIDTH-1:0]      rx_data,
   output logic [POISON_W-1:0]        rx_poison,
-  output mkc_err_event_t             rx_err_q
+  output mkc_err_event_t             rx_err_q [FP_ERR_PORTS]
 );
 
   localparam int unsigned NUM_TAGS = NUM_WR_TRACKERS + NUM_RD_TRACKERS;
   localparam int unsigned BEATS_PER_LINE = LINE_BITS / DATA_WIDTH;
-  localparam int unsigned ERR_SOURCES = 3;  // one per receive channel
-  localparam int unsigned ERR_DEPTH = 8;
-  localparam int unsigned ERR_PTR_W = $clog2(ERR_DEPTH);
-  localparam int unsigned ERR_LEVEL_W = $clog2(ERR_DEPTH + 1) + 1;  // one spare bit for the sum
 
   typedef struct packed {
     logic     in_range;
@@ -74,15 +70,7 @@ module mkc_fp_rx
   logic                  rsp_accept;
   logic                  dat_accept;
 
-  mkc_err_event_t        err_new [ERR_SOURCES];
-  mkc_err_event_t        err_queue_q [ERR_DEPTH];
-  logic [ERR_PTR_W-1:0]  err_head_q;
-  logic [ERR_PTR_W-1:0]  err_tail_q;
-  logic [ERR_LEVEL_W-2:0] err_level_q;
-  logic [ERR_PTR_W-1:0]  err_slot [ERR_SOURCES];
-  logic [ERR_SOURCES-1:0] err_push;
-  logic [1:0]            err_push_count;
-  logic                  err_pop;
+  mkc_err_event_t        err_new [FP_ERR_PORTS];
 
   function automatic tag_decode_t decode_tag(mkc_tag_t tag);
     tag_decode_t result;
@@ -220,52 +208,24 @@ module mkc_fp_rx
     err_new[2].tag_valid = dat_tag.in_range;
     err_new[2].is_read   = dat_tag.is_read;
     err_new[2].tag       = dat_tag.index;
-    for (int unsigned k = 0; k < ERR_SOURCES; k++) begin
+    for (int unsigned k = 0; k < FP_ERR_PORTS; k++) begin
       err_new[k].kind   = ERR_PROTOCOL;
       err_new[k].stream = '0;
     end
   end
 
-  // The three channels share one error port through a small queue that takes up to
-  // three records a cycle. A burst that finds it full loses the records that do not fit.
-  always_comb begin
-    err_push_count = '0;
-    for (int unsigned k = 0; k < ERR_SOURCES; k++) begin
-      err_slot[k]    = err_tail_q + ERR_PTR_W'(err_push_count);
-      err_push[k]    = err_new[k].valid & ({1'b0, err_level_q} + ERR_LEVEL_W'(err_push_count) <
-                                          ERR_LEVEL_W'(ERR_DEPTH) + ERR_LEVEL_W'(err_pop));
-      err_push_count = err_push_count + 2'(err_push[k]);
-    end
-  end
-
-  assign err_pop = (err_level_q != '0);
-
+  // Each channel has its own event port, so a burst on all three loses no event.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_tail_q  <= '0;
-      err_head_q  <= '0;
-      err_level_q <= '0;
-    end else if ((err_push_count != '0) || err_pop) begin
-      err_tail_q  <= err_tail_q + ERR_PTR_W'(err_push_count);
-      err_head_q  <= err_head_q + ERR_PTR_W'(err_pop);
-      err_level_q <= err_level_q + (ERR_LEVEL_W - 1)'(err_push_count) - (ERR_LEVEL_W - 1)'(err_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned k = 0; k < ERR_SOURCES; k++) begin
-      if (err_push[k]) begin
-        err_queue_q[err_slot[k]] <= err_new[k];
+      for (int unsigned k = 0; k < FP_ERR_PORTS; k++) begin
+        rx_err_q[k] <= '0;
       end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rx_err_q <= '0;
-    end else if (err_pop || rx_err_q.valid) begin
-      rx_err_q       <= err_queue_q[err_head_q];
-      rx_err_q.valid <= err_pop;
+    end else begin
+      for (int unsigned k = 0; k < FP_ERR_PORTS; k++) begin
+        if (err_new[k].valid || rx_err_q[k].valid) begin
+          rx_err_q[k] <= err_new[k];
+        end
+      end
     end
   end
 

@@ -186,6 +186,7 @@ module tb_fabric_port
 
   typedef struct {
     int             cycle;
+    int             channel;  // also the error port
     mkc_err_event_t err;
   } err_expect_t;
 
@@ -539,22 +540,26 @@ module tb_fabric_port
   endtask
 
   task automatic check_errors();
-    if (fp_cu_err[0].valid) begin
-      bit found = 1'b0;
-      errors_seen++;
-      foreach (err_expect[i]) begin
-        mkc_err_event_t e = err_expect[i].err;
-        if (!found && err_expect[i].cycle <= cycle && e.kind == fp_cu_err[0].kind &&
-            e.tag_valid == fp_cu_err[0].tag_valid &&
-            (!e.tag_valid || (e.is_read == fp_cu_err[0].is_read && e.tag == fp_cu_err[0].tag))) begin
-          found = 1'b1;
-          err_expect.delete(i);
+    for (int p = 0; p < FP_ERR_PORTS; p++) begin
+      if (fp_cu_err[p].valid) begin
+        bit found = 1'b0;
+        errors_seen++;
+        foreach (err_expect[i]) begin
+          mkc_err_event_t e = err_expect[i].err;
+          if (!found && err_expect[i].cycle <= cycle && err_expect[i].channel == p &&
+              e.kind == fp_cu_err[p].kind && e.tag_valid == fp_cu_err[p].tag_valid &&
+              (!e.tag_valid || (e.is_read == fp_cu_err[p].is_read && e.tag == fp_cu_err[p].tag))) begin
+            found = 1'b1;
+            err_expect.delete(i);
+          end
         end
+        if (!found) fail($sformatf("unexpected protocol error on port %0d: %p", p, fp_cu_err[p]));
       end
-      if (!found) fail($sformatf("unexpected protocol error %p", fp_cu_err[0]));
     end
     if (err_expect.size() > 0 && err_expect[0].cycle + 12 < cycle) begin
-      fail($sformatf("protocol error not reported: %p", err_expect[0].err));
+      fail($sformatf(
+           "protocol error not reported on port %0d: %p", err_expect[0].channel, err_expect[0].err
+           ));
       void'(err_expect.pop_front());
     end
   endtask
@@ -683,7 +688,7 @@ module tb_fabric_port
           if (msg.err.tag_valid && !msg.err.is_read && wr_hold[msg.err.tag] > 4)
             wr_hold[msg.err.tag] = 4;
           errors_injected++;
-          err_expect.push_back('{cycle + 2, msg.err});
+          err_expect.push_back('{cycle + 2, ch, msg.err});
         end else begin
           forward_t f;
           f = '{default: '0};
@@ -1468,7 +1473,7 @@ module tb_fabric_port
     end
   endtask
 
-  // DIRECTED: EVERY KIND OF PROTOCOL ERROR, THEN THREE IN ONE CYCLE
+  // DIRECTED: EVERY KIND OF PROTOCOL ERROR, THEN BURSTS ON ALL CHANNELS
   task automatic test_protocol_errors();
     int injected_start = errors_injected;
     for (int kind = 0; kind < 7; kind++) begin
@@ -1493,7 +1498,17 @@ module tb_fabric_port
       foreach (rxq[ch][i]) rxq[ch][i].cycle = cycle + 1;
     end
     wait_cycles(30);
-    if (errors_injected - injected_start < 24) fail("too few protocol errors sent");
+    // a long burst on every channel
+    for (int k = 0; k < 12; k++) begin
+      inject_error(1);
+      inject_error(3);
+      inject_error(4);
+    end
+    foreach (rxq[ch]) begin
+      foreach (rxq[ch][i]) rxq[ch][i].cycle = cycle + 1;
+    end
+    wait_cycles(40);
+    if (errors_injected - injected_start < 60) fail("too few protocol errors sent");
     drain("protocol errors");
   endtask
 
