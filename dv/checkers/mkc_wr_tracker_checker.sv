@@ -32,8 +32,10 @@ module mkc_wr_tracker_checker
   input logic [NUM_WR_TRACKERS-1:0] wt_cu_wait_vec
 );
 
-  // A record holds one accepted write burst until its B handshake. At most the table size plus
-  // the two B output registers can owe a B, so 256 records wrap onto a live one only if a B is lost.
+  // A record holds one accepted write burst until its B handshake and the retirement of its
+  // tagged lines, which an early B goes ahead of. A new burst takes the lowest free record. At
+  // most the table size plus the two B output registers can owe a B, so the records run out only
+  // if a B or a retirement is lost.
   localparam int unsigned RECORDS = 256;
   localparam int unsigned RECORD_W = $clog2(RECORDS);
   localparam int unsigned NUM_IDS = 1 << ID_W;
@@ -80,13 +82,15 @@ module mkc_wr_tracker_checker
   int unsigned         rec_dropped_q [RECORDS];
   int unsigned         rec_answered_q [RECORDS];
   int unsigned         rec_decided_q [RECORDS];
-  record_t             serial_q;
+  logic [RECORDS-1:0]  rec_held;
   record_t             burst_record_q [MAX_TRACKERS];
   logic [MAX_TRACKERS-1:0] burst_used_q;
   int unsigned         id_alloc_seq_q [NUM_IDS];
   int unsigned         id_b_seq_q [NUM_IDS];
 
   // EVENT RECORDS
+  logic    record_free;
+  record_t new_record;
   logic    late_sampled;
   logic    op_same;
   logic    wlast_same;
@@ -108,13 +112,29 @@ module mkc_wr_tracker_checker
   record_t old_record;
   logic    old_finished;
 
+  // RECORD ALLOCATION
+  for (genvar r = 0; r < RECORDS; r++) begin : g_record_held
+    assign rec_held[r] = rec_live_q[r] | (rec_tagged_q[r] != rec_acked_q[r] + rec_dropped_q[r]);
+  end
+
+  always_comb begin
+    record_free = 1'b0;
+    new_record  = '0;
+    for (int r = RECORDS - 1; r >= 0; r--) begin
+      if (!rec_held[r]) begin
+        record_free = 1'b1;
+        new_record  = record_t'(r);
+      end
+    end
+  end
+
   // The front end samples the mode at the AW handshake, and its checker compares it there.
   assign late_sampled = fe_all_wburst_alloc.b_late;
 
   assign op_same      = fe_all_wburst_alloc.valid & (fe_all_wburst_alloc.burst == fe_all_wr_alloc.burst);
   assign wlast_same   = fe_all_wburst_alloc.valid & (fe_all_wburst_alloc.burst == fe_wt_wline.burst);
-  assign op_record    = op_same ? serial_q : burst_record_q[fe_all_wr_alloc.burst];
-  assign wlast_record = wlast_same ? serial_q : burst_record_q[fe_wt_wline.burst];
+  assign op_record    = op_same ? new_record : burst_record_q[fe_all_wr_alloc.burst];
+  assign wlast_record = wlast_same ? new_record : burst_record_q[fe_wt_wline.burst];
   assign ack_record   = tag_record_q[oe_all_ack_q.tag];
   assign drop_record  = tag_record_q[wt_oe_drop_retire.tag];
   assign timeout_record = tag_record_q[cu_wt_timeout.tag];
@@ -165,12 +185,16 @@ module mkc_wr_tracker_checker
       cmp_ok_q      <= '0;
       abort_ack_q   <= '0;
       rec_live_q    <= '0;
-      serial_q      <= '0;
       burst_used_q  <= '0;
       b_holding_q   <= 1'b0;
       for (int unsigned id = 0; id < NUM_IDS; id++) begin
         id_alloc_seq_q[id] <= 0;
         id_b_seq_q[id]     <= 0;
+      end
+      for (int unsigned r = 0; r < RECORDS; r++) begin
+        rec_tagged_q[r]  <= 0;
+        rec_acked_q[r]   <= 0;
+        rec_dropped_q[r] <= 0;
       end
     end else begin
       cmp_ok_q    <= cmp_ok_vec;
@@ -180,25 +204,24 @@ module mkc_wr_tracker_checker
       tag_aborted_q <= tag_aborted_q | (tag_vec_t'(oe_wt_abort_vec) & tag_live_q);
 
       if (fe_all_wburst_alloc.valid) begin
-        rec_live_q[serial_q]        <= 1'b1;
-        rec_id_q[serial_q]          <= fe_all_wburst_alloc.id;
-        rec_burst_q[serial_q]       <= fe_all_wburst_alloc.burst;
-        rec_seq_q[serial_q]         <= id_alloc_seq_q[fe_all_wburst_alloc.id];
-        rec_late_q[serial_q]        <= late_sampled;
-        rec_err_q[serial_q]         <= fe_all_wburst_alloc.err |
-                                       (op_same & fe_all_wr_alloc.valid & ~fe_all_wr_alloc.has_tag);
-        rec_split_q[serial_q]       <= op_same & fe_all_wr_alloc.valid & fe_all_wr_alloc.last;
-        rec_wlast_q[serial_q]       <= wlast_same & fe_wt_wline.valid & fe_wt_wline.wlast;
-        rec_tagged_q[serial_q]      <= (op_same & fe_all_wr_alloc.valid & fe_all_wr_alloc.has_tag) ? 1 : 0;
-        rec_acked_q[serial_q]       <= 0;
-        rec_dropped_q[serial_q]     <= 0;
-        rec_answered_q[serial_q]    <= 0;
-        rec_decided_q[serial_q]     <= 0;
-        rec_abort_acked_q[serial_q] <= 1'b0;
+        rec_live_q[new_record]        <= 1'b1;
+        rec_id_q[new_record]          <= fe_all_wburst_alloc.id;
+        rec_burst_q[new_record]       <= fe_all_wburst_alloc.burst;
+        rec_seq_q[new_record]         <= id_alloc_seq_q[fe_all_wburst_alloc.id];
+        rec_late_q[new_record]        <= late_sampled;
+        rec_err_q[new_record]         <= fe_all_wburst_alloc.err |
+                                         (op_same & fe_all_wr_alloc.valid & ~fe_all_wr_alloc.has_tag);
+        rec_split_q[new_record]       <= op_same & fe_all_wr_alloc.valid & fe_all_wr_alloc.last;
+        rec_wlast_q[new_record]       <= wlast_same & fe_wt_wline.valid & fe_wt_wline.wlast;
+        rec_tagged_q[new_record]      <= (op_same & fe_all_wr_alloc.valid & fe_all_wr_alloc.has_tag) ? 1 : 0;
+        rec_acked_q[new_record]       <= 0;
+        rec_dropped_q[new_record]     <= 0;
+        rec_answered_q[new_record]    <= 0;
+        rec_decided_q[new_record]     <= 0;
+        rec_abort_acked_q[new_record] <= 1'b0;
         id_alloc_seq_q[fe_all_wburst_alloc.id] <= id_alloc_seq_q[fe_all_wburst_alloc.id] + 1;
-        burst_record_q[fe_all_wburst_alloc.burst] <= serial_q;
+        burst_record_q[fe_all_wburst_alloc.burst] <= new_record;
         burst_used_q[fe_all_wburst_alloc.burst]   <= 1'b1;
-        serial_q <= serial_q + 1'b1;
       end
 
       if (fe_all_wr_alloc.valid) begin
@@ -312,8 +335,8 @@ module mkc_wr_tracker_checker
 
   a_record_space :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fe_all_wburst_alloc.valid |-> !rec_live_q[serial_q])
-  else $error("more than %0d bursts owe a B", RECORDS);
+    fe_all_wburst_alloc.valid |-> record_free)
+  else $error("more than %0d bursts owe a B or a line retirement", RECORDS);
 
   a_burst_reuse :
   assert property (@(posedge clk) disable iff (!rst_n) fe_all_wburst_alloc.valid |-> old_finished)
