@@ -426,8 +426,10 @@ reset the port raises each RX credit wire for ``RX_CREDITS`` cycles and then
 once per consumed message. A tag of ``NUM_WR_TRACKERS`` or more
 is a read tag, and one past both ranges is a protocol error. One bit per tag is
 set when a request or resend goes and cleared by its grant, retry or first
-data flit. A grant or retry whose bit is clear is dropped and reported on
-``fp_cu_err``. Grants, completions and retries go out on ``fp_all_rx_req``
+data flit. A grant or retry whose bit is clear is dropped and reported as a
+protocol error. Each channel has its own port of ``fp_cu_err``, registered
+from the decode, so errors on all three channels in one cycle all reach
+containment. Grants, completions and retries go out on ``fp_all_rx_req``
 (``mkc_rx_req_t``) and ``fp_all_rx_rsp`` (``mkc_rx_rsp_t``), and read flits
 on ``fp_rt_rx_dat`` (``mkc_rx_dat_t``).
 
