@@ -841,9 +841,9 @@ cells in that run.
      - 7,529
      - 0
    * - Containment
-     - 58,568
-     - 6,323
-     - 7,558
+     - 61,493
+     - 6,489
+     - 7,945
      - 0
    * - Registers
      - 6,021

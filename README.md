@@ -170,8 +170,8 @@ Each figure names the make target that measured it.
 | home message model, scenario 2 (one-way set, victim line blocked by the bridge) | no error, no deadlock | 337,843 states, no error, 17 s | `make model` |
 | home message model, scenario 3 (one-way set, read and write refusals at once) | no error, no deadlock | 454,917 states, no error, 28 s | `make model` |
 | home pipeline cycle model (one set of two ways, two trackers, eviction tracker) | no error, no deadlock | 908,620 states, no error, 32 s; each of its four pipeline rules needed | `make model`, `make -C model pipeline-rules` |
-| containment unit alone, default configuration, before placement | under 30,000 cells | 58,568 cells (was 123,054) | `make -C syn cut_synth CUT=containment_default` |
-| fabric port alone, default configuration, before placement | under 35,000 cells | 33,751 cells (was 59,572) | `make -C syn cut_synth CUT=fabric_port_default` |
+| containment unit alone, default configuration, before placement | under 30,000 cells | 61,493 cells (was 123,054) | `make -C syn cut_synth CUT=containment_default` |
+| fabric port alone, default configuration, before placement | under 35,000 cells | 33,347 cells (was 59,572) | `make -C syn cut_synth CUT=fabric_port_default` |
 | default design at 333 MHz, ASAP7, before placement | no negative slack | not re-run since the containment and fabric port rework; the last run, before them and five smaller fixes, had worst setup slack +0.492 ns (WC), hold -0.002 ns (BC, before clock tree and hold repair) and 519,312 cells | `make synth` |
 | layout of the ordering engine at 16 write and 24 read trackers and 4 streams (35,963 cells), 3,000 ps | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | setup +0.406 ns (WC) and +1.442 ns (BC), hold +0.063 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets | `make pnr` (cut `order_16x24x4`) |
 | layout of the other six cuts | the same | no result; see known issues | `make pnr` |
@@ -197,9 +197,10 @@ Failing tests of the bridge:
 
 Missed targets and parts not run, bridge:
 
-- Containment is 58,568 cells against its budget of 30,000 after one redesign of its line
+- Containment is 61,493 cells against its budget of 30,000 after one redesign of its line
   capture (from 123,054). The timeout deadlines of the 160 trackers take about 25,000 of
-  them, the log lookups 10,800 and the log FIFO 5,100.
+  them, the log lookups 10,800 and the log FIFO 5,100. One protocol error port per fabric
+  receive channel added about 2,300.
 - `make synth` has not been run since the containment and fabric port rework and five
   smaller fixes. The last run met setup (+0.492 ns) and missed hold before clock tree and
   hold repair by 0.002 ns into the register-file macros.
