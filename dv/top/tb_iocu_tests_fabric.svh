@@ -879,8 +879,10 @@ endtask
 // Response credits are held under random traffic so completed writes keep their lines blocked,
 // one write and one read are refused with their credit grants far off, and the read lane gets
 // no credit. Reset comes then, and AW, AR and an APB read on two of the blocked lines are
-// presented in cycle 1. The write lane stays without credits for a while after the reset.
+// presented in cycle 1. The write lane stays without credits for a while after the reset. A
+// round whose reset comes with response credits unspent has missed the case and fails the test.
 task automatic test_fabric_reset_busy();
+  int unmet = 0;
   start_up();
   traffic.use_streams(NUM_STREAMS < 2 ? NUM_STREAMS : 2);
   for (int round = 0; round < 3; round++) begin
@@ -894,6 +896,7 @@ task automatic test_fabric_reset_busy();
     int          blocked = 0;
     int          waited = 0;
     int          writes_seen;
+    int          credits_left;
     fabric_refused_write(0, fresh_line(), 45, 2, 6000, 0, refused_write);
     fabric_refused_read(0, fresh_line(), 46, 2, 6000, refused_read);
     fabric_relaxed(refused_read);
@@ -913,6 +916,8 @@ task automatic test_fabric_reset_busy();
     end
     home.credit_hold[0] = 1;
     wait_cycles(mkc_tb_range(2, 10));
+    credits_left = home.bridge_credits[2];
+    if (credits_left > 0) unmet++;
     lines.delete();
     foreach (memory.lines[line]) if (memory.lines[line].blocked) lines.push_back(line);
     blocked = lines.size();
@@ -926,8 +931,10 @@ task automatic test_fabric_reset_busy();
     end
     while (lines.size() < 2) lines.push_back(fresh_line());
     mkc_tb_note($sformatf(
-                "round %0d: reset with %0d lines blocked, %0d credit grants owed, %0d resends owed, %0d home transactions",
+                "round %0d: reset after %0d cycles with %0d response credits left, %0d lines blocked, %0d credit grants owed, %0d resends owed, %0d home transactions",
                 round,
+                waited,
+                credits_left,
                 blocked,
                 home.grants_owed(),
                 home.refused.size(),
@@ -985,6 +992,8 @@ task automatic test_fabric_reset_busy();
   end
   start_random(40);
   wait_quiet();
+  if (unmet > 0)
+    mkc_tb_error($sformatf("%0d of 3 rounds reset with response credits unspent", unmet));
 endtask
 
 // CREDIT GRANT FROM A SLICE THAT DOES NOT EXIST
