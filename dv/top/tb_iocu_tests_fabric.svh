@@ -883,6 +883,7 @@ endtask
 // round whose reset comes with response credits unspent has missed the case and fails the test.
 task automatic test_fabric_reset_busy();
   int unmet = 0;
+  int relaxed_percent = cfg.relaxed_percent;
   start_up();
   traffic.use_streams(NUM_STREAMS < 2 ? NUM_STREAMS : 2);
   for (int round = 0; round < 3; round++) begin
@@ -905,6 +906,10 @@ task automatic test_fabric_reset_busy();
       waited++;
     end
     waited = 0;
+
+    // With one stream a strict write is never acknowledged behind the refused one, so the
+    // writes that spend the response credits are relaxed there.
+    if (NUM_STREAMS < 2) cfg.relaxed_percent = 100;
     start_random(30);
     home.credit_hold[2] = 1;
     while (waited < 3000) begin
@@ -914,6 +919,7 @@ task automatic test_fabric_reset_busy();
       foreach (memory.lines[line]) if (memory.lines[line].blocked) blocked++;
       if (blocked >= 2 && (home.bridge_credits[2] == 0 || waited > 400)) break;
     end
+    cfg.relaxed_percent = relaxed_percent;
     home.credit_hold[0] = 1;
     wait_cycles(mkc_tb_range(2, 10));
     credits_left = home.bridge_credits[2];
