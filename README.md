@@ -161,7 +161,7 @@ Each figure names the make target that measured it.
 | line and branch coverage of the bridge's RTL, exclusions with reasons | 90% each | lines 99.1% (1,971 of 1,988), branches 99.7% (797 of 799), 2 exclusions; per unit in *Mackerel-IOCU verification*, section "Coverage" | `make coverage` |
 | cover points of the test plan | every one hit | 93 of 93 | `make coverage` |
 | properties proved at small sizes | every proof passes | 19 of 19 pass: ordering engine (age, fence, CAM, progress, line ownership), containment hold, top-level commit order and responses (BMC, depths 24, 15 and 17), tags, fabric credits and resend, with their cover runs; listed in *Mackerel-IOCU verification*, section "Formal proofs" | `make formal` |
-| one-line RTL faults of the bridge's mutant table, each run against its named test | 30, at most 2 waived | 31 rows (30 drawn, m035 added by hand): 29 killed, m013 proved equivalent by eqy, m024 waived with its reason |  `make mutants` |
+| one-line RTL faults of the bridge's mutant table, each run against its named test | 30, at most 2 waived | 31 rows (30 drawn, m035 added by hand): 30 killed, m013 proved equivalent by eqy, none waived; m024 was run alone against `top_fabric_unexpected_write_tag_small`, the other rows in the last CI run |  `make mutants` |
 | one-line RTL faults of the home's mutant table | 30, at most 2 waived | 30 rows drawn; the 6 rows of the units that have joined CI (data buffer, egress, memory port, snoop unit) killed; the rest not yet in CI, see known issues |  `make mutants` |
 | mutant m013 equivalent to the design (4 write and 4 read trackers, 1 stream) | proof | proved by eqy | `make equiv` |
 | bridge message model (2 streams, 2 slices, 3 write tags, 1 read tag) | no error, no deadlock | 3,328,046 states, no error, 43 s | `make model` |
@@ -214,8 +214,9 @@ Missed targets and parts not run, bridge:
   been started.
 - The gate-level checks ran before the containment and fabric port rework and have not been
   repeated.
-- Mutant m024 stays waived by argument: an eqy run at the small configuration on the
-  flattened bridge did not get past partitioning in 30 minutes.
+- The bridge's mutant table has not been run in full since row m024 was given
+  `top_fabric_unexpected_write_tag_small`. That row alone was run and is killed by the
+  test's watchdog.
 - The top-level proofs are bounded: commit order at depth 24, B at 15, R at 17. They rule
   out extra, early and misplaced responses, not a missing one, which the reference model
   checks at the end of every top-level test. Line ownership, tags and credits are proved on
