@@ -879,8 +879,11 @@ endtask
 // Response credits are held under random traffic so completed writes keep their lines blocked,
 // one write and one read are refused with their credit grants far off, and the read lane gets
 // no credit. Reset comes then, and AW, AR and an APB read on two of the blocked lines are
-// presented in cycle 1. The write lane stays without credits for a while after the reset.
+// presented in cycle 1. The write lane stays without credits for a while after the reset. A
+// round whose reset comes with response credits unspent has missed the case and fails the test.
 task automatic test_fabric_reset_busy();
+  int unmet = 0;
+  int relaxed_percent = cfg.relaxed_percent;
   start_up();
   traffic.use_streams(NUM_STREAMS < 2 ? NUM_STREAMS : 2);
   for (int round = 0; round < 3; round++) begin
@@ -894,6 +897,7 @@ task automatic test_fabric_reset_busy();
     int          blocked = 0;
     int          waited = 0;
     int          writes_seen;
+    int          credits_left;
     fabric_refused_write(0, fresh_line(), 45, 2, 6000, 0, refused_write);
     fabric_refused_read(0, fresh_line(), 46, 2, 6000, refused_read);
     fabric_relaxed(refused_read);
@@ -902,6 +906,10 @@ task automatic test_fabric_reset_busy();
       waited++;
     end
     waited = 0;
+
+    // With one stream a strict write is never acknowledged behind the refused one, so the
+    // writes that spend the response credits are relaxed there.
+    if (NUM_STREAMS < 2) cfg.relaxed_percent = 100;
     start_random(30);
     home.credit_hold[2] = 1;
     while (waited < 3000) begin
@@ -911,8 +919,11 @@ task automatic test_fabric_reset_busy();
       foreach (memory.lines[line]) if (memory.lines[line].blocked) blocked++;
       if (blocked >= 2 && (home.bridge_credits[2] == 0 || waited > 400)) break;
     end
+    cfg.relaxed_percent = relaxed_percent;
     home.credit_hold[0] = 1;
     wait_cycles(mkc_tb_range(2, 10));
+    credits_left = home.bridge_credits[2];
+    if (credits_left > 0) unmet++;
     lines.delete();
     foreach (memory.lines[line]) if (memory.lines[line].blocked) lines.push_back(line);
     blocked = lines.size();
@@ -926,8 +937,10 @@ task automatic test_fabric_reset_busy();
     end
     while (lines.size() < 2) lines.push_back(fresh_line());
     mkc_tb_note($sformatf(
-                "round %0d: reset with %0d lines blocked, %0d credit grants owed, %0d resends owed, %0d home transactions",
+                "round %0d: reset after %0d cycles with %0d response credits left, %0d lines blocked, %0d credit grants owed, %0d resends owed, %0d home transactions",
                 round,
+                waited,
+                credits_left,
                 blocked,
                 home.grants_owed(),
                 home.refused.size(),
@@ -985,6 +998,8 @@ task automatic test_fabric_reset_busy();
   end
   start_random(40);
   wait_quiet();
+  if (unmet > 0)
+    mkc_tb_error($sformatf("%0d of 3 rounds reset with response credits unspent", unmet));
 endtask
 
 // CREDIT GRANT FROM A SLICE THAT DOES NOT EXIST
