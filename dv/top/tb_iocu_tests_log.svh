@@ -324,8 +324,6 @@ function automatic void check_error_burst(mkc_tb_error_counts_t earlier,
   longint      counted = later.counter - earlier.counter;
   longint      lost = later.overflow - earlier.overflow;
   logic [31:0] status_expected = (32'(1) << ERR_PROTOCOL) | ((lost > 0) ? 32'h8000 : 32'h0);
-  $display("RESULT fabric_error_burst %s sent=%0d counted=%0d stream=%0d logged=%0d lost=%0d",
-           what, sent, counted, later.stream_count - earlier.stream_count, later.in_log, lost);
   if (counted != sent)
     mkc_tb_error($sformatf("%s: COUNTER[8] grew by %0d, expected %0d", what, counted, sent));
   if (later.stream_count - earlier.stream_count != sent) begin
@@ -346,7 +344,7 @@ function automatic void check_error_burst(mkc_tb_error_counts_t earlier,
   end
 endfunction
 
-task automatic error_burst_round(logic [2:0] channels, int cycles);
+task automatic error_burst_round(logic [2:0] channels, int cycles, output string figures);
   mkc_tb_home_kind_e    kinds[3] = '{HOME_GRANT, HOME_COMPLETION, HOME_READ_DATA};
   int                   statuses[3] = '{FAB_OK, FAB_DATA_ERR, FAB_OK};
   mkc_tb_home_msg       messages[$];
@@ -354,7 +352,7 @@ task automatic error_burst_round(logic [2:0] channels, int cycles);
   mkc_tb_error_counts_t later;
   longint               first_due;
   int                   sent = 0;
-  string                what = $sformatf("channels=%03b cycles=%0d", channels, cycles);
+  string                what = $sformatf("channels %03b, %0d cycles", channels, cycles);
 
   read_error_counts(earlier);
   if (earlier.in_log != 0 || earlier.int_status != 0 || irq) begin
@@ -381,27 +379,35 @@ task automatic error_burst_round(logic [2:0] channels, int cycles);
     end
   end
   read_error_counts(later);
-  check_error_burst(earlier, later, sent, {what, " wait=60"});
+  check_error_burst(earlier, later, sent, {what, ", after 60 cycles"});
   while (edge_count < first_due + cycles - 1 + 660) wait_cycles(1);
   read_error_counts(later);
-  check_error_burst(earlier, later, sent, {what, " wait=660"});
+  check_error_burst(earlier, later, sent, {what, ", after 660 cycles"});
+  figures = $sformatf("%0d/%0d/%0d/%0d", sent, later.counter - earlier.counter, later.in_log,
+                      later.overflow - earlier.overflow);
   drain_log();
   clear_interrupts();
   wait_cycles(4);
   if (irq) mkc_tb_error($sformatf("%s: irq high after INT_STATUS was cleared", what));
 endtask
 
+// Each RESULT line gives sent/counted/logged/lost of one channel set for 1 to 6 cycles.
 task automatic test_fabric_error_burst();
-  logic [2:0] controls[6] = '{3'b001, 3'b010, 3'b100, 3'b011, 3'b101, 3'b110};
+  logic [2:0] channel_sets[7] = '{3'b111, 3'b001, 3'b010, 3'b100, 3'b011, 3'b101, 3'b110};
   start_up();
   if (NUM_WR_TRACKERS + NUM_RD_TRACKERS > BURST_TAG) begin
     mkc_tb_error("every tag up to the burst tag names a tracker in this configuration");
     return;
   end
   wait_cycles(20);
-  for (int cycles = 1; cycles <= 6; cycles++) begin
-    error_burst_round(3'b111, cycles);
-    foreach (controls[index]) error_burst_round(controls[index], cycles);
+  foreach (channel_sets[index]) begin
+    string line = "";
+    for (int cycles = 1; cycles <= 6; cycles++) begin
+      string figures;
+      error_burst_round(channel_sets[index], cycles, figures);
+      line = {line, " ", figures};
+    end
+    $display("RESULT fabric_error_burst channels=%03b%s", channel_sets[index], line);
   end
   check_counters();
 endtask
