@@ -83,9 +83,11 @@ Clock, reset and cycles
 The home has one clock, ``clk`` (333 MHz), and one active-low asynchronous
 reset, ``rst_n``, which must be released synchronously to ``clk``. The I/O
 port has a link reset of its own, ``io_link_rst_n``, synchronous to ``clk``,
-which is how the home sees a reset of the bridge. Caching agents have no link
-reset, because a cache that loses its contents without writing them back
-cannot be recovered by the home.
+which is how the home sees a reset of the bridge. It must be low in every cycle
+in which the bridge's ``rst_n`` is low, and the bridge's ``rst_n`` must then be
+asserted synchronously to ``clk``. Caching agents have no link reset, because
+a cache that loses its contents without writing them back cannot be recovered
+by the home.
 
 We count time in cycles of ``clk``. A signal is at the port in cycle n when it
 holds its value through cycle n and is sampled at the rising edge that ends
@@ -837,8 +839,9 @@ them.
   CleanUnique) has arrived, with no other condition. The acknowledge is sent
   whatever the status.
 * It has at most one request outstanding per line, from the request until
-  the acknowledge it sends or the completion it receives. It gives a line up
-  only with Evict (clean) or WriteBack (dirty), never silently.
+  the acknowledge it sends or the completion it receives. Its next request for
+  the line comes no earlier than the cycle after that acknowledge. It gives a
+  line up only with Evict (clean) or WriteBack (dirty), never silently.
 * It sends WriteBack data only after the data-buffer grant for it has
   arrived, and a WriteBack that is completed without a grant sends no data.
 * It keeps a refusal list and a grant count for the home as the bridge does.
@@ -1263,7 +1266,9 @@ ports, ``mem_awvalid``, ``mem_wvalid``, ``mem_arvalid``, ``mem_rready``,
 input is ignored. Reset frees every tracker, clears every credit counter,
 refusal list and grant count, sets every register to its reset value, empties
 the error log and clears every counter. Nothing that was in flight is answered
-after reset, and ``io_link_rst_n`` has no effect while ``rst_n`` is low.
+after reset, and ``io_link_rst_n`` has no effect while ``rst_n`` is low. Every
+caching agent must be reset with the home and loses its lines, because the
+filter forgets them.
 
 After reset the home writes every snoop filter way invalid. From cycle 1:
 
@@ -1516,7 +1521,7 @@ read through ``LOG_HEAD0`` to ``LOG_HEAD3`` and popped by ``LOG_POP``.
      - For ``ERR_SNP_TIMEOUT``, a bit per CPU port whose response is missing
    * - answered
      - For a snoop or memory timeout, 1 when the requester already had its
-       answer and nothing was sent
+       answer and nothing was sent, 0 for an eviction
 
 A field whose valid bit is 0 reads zero. Each event type has one holding
 register in front of the log, and the log takes one record per cycle from the
@@ -1535,7 +1540,7 @@ one cycle after the bit changes. For an event caused by a message or response
 at an input port (a failing memory response included), the status bit is set,
 and the interrupt high if the bit is unmasked, no later than 16 cycles after
 the message is at the port. A timeout sets its bit no later than 16 cycles
-after it fires.
+after it fires. ``COUNTER`` has no latency bound and can lag the status bit.
 
 Registers
 =========

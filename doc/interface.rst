@@ -61,7 +61,9 @@ Clock, reset and cycles
 
 The block has one clock, ``clk`` (333 MHz), and one active-low asynchronous
 reset, ``rst_n``. All three ports run on ``clk``. The reset must be released
-synchronously to ``clk``.
+synchronously to ``clk``. When a home keeps running through it, ``rst_n`` must
+also be asserted synchronously to ``clk``, and the home's ``io_link_rst_n`` must
+be low in every cycle in which ``rst_n`` is low.
 
 We count time in cycles of ``clk``. A signal is at the port in cycle n when it
 holds its value through cycle n and is sampled at the rising edge that ends
@@ -537,7 +539,10 @@ accepted.
      - When B is sent
      - BRESP
    * - Early (0)
-     - Once the line op holding the WLAST beat is in the write buffer
+     - Once the line op holding the WLAST beat is in the write buffer. When
+       every line op of the burst has found a tracker by the WLAST handshake,
+       B is at the port within 8 cycles of that handshake, unless an older
+       burst of its ID still owes its B or BREADY is low.
      - SLVERR if the burst was answered without the fabric at acceptance, or
        if any of its line ops was split after an abort marked the burst.
        Otherwise OKAY, even if a line later aborts.
@@ -630,7 +635,8 @@ writes that were dropped, failed or were aborted. A ready write is acknowledged
 within 2·``NUM_WR_TRACKERS`` + 1 cycles, counted over consecutive cycles in
 which the response credit counter is at 2 or more and picks for its stream are
 not held after a failure (see `Write failure`_). A cycle that breaks either
-condition starts the count again.
+condition starts the count again. The same bound holds for a write acknowledged
+with abort, which is ready from the second cycle after its completion.
 
 Read fences
 -----------
@@ -728,9 +734,9 @@ initial credits one per cycle.
 * Home to bridge. The bridge hands out ``RX_CREDITS`` (8) credits per RX
   channel and then returns one for every message it consumes. Its credit wire
   is high in every cycle in which it owes the home a credit, starting in cycle
-  1 after reset. A message at the port in cycle n is owed back from cycle n+2
-  at the latest. The bridge consumes every message, so RX never backs up. The
-  home must not send without a credit.
+  1 after reset. A message at the port in cycle n is owed back from cycle n+2.
+  The bridge consumes every message, so RX never backs up. The home must not
+  send without a credit.
 
 Messages
 --------
@@ -958,7 +964,8 @@ and g the cycle its credit grant is at ``fab_rxreq``. The k-th retry filed
 under a slice is matched by the k-th credit grant from that slice, and a grant
 in the same cycle as a retry counts first. N is ``NUM_WR_TRACKERS`` for a write
 and ``NUM_RD_TRACKERS`` for a read, because the other refused requests of the
-lane may go first.
+lane may go first. From cycle max(r + 2, g + 1) + 1 until the resend has been
+sent, no new request is sent on its lane.
 
 Unexpected messages
 -------------------
@@ -1101,7 +1108,9 @@ limits:
 * F+1 is the last cycle in which the bridge can pick an acknowledge of a write
   of the stream, or release a waiting strict read burst of the stream to be
   read from the fabric. Picks and releases for the stream resume only after
-  the abort has marked every younger write.
+  the abort has marked every younger write. The marking is done by cycle F+4,
+  one cycle later for each other failure whose abort is applied first, and a
+  younger write whose request is not at the port by then never sends it.
 * No acknowledge with commit for a younger write of the stream is at the port
   in cycle F+4 or later, until the stream is re-enabled. Commits up to F+3 are
   allowed, because the bridge may already have picked them. Writes accepted
@@ -1172,7 +1181,8 @@ if an older operation on its line still holds it, and armed again in the cycle
 its request is first sent. Each arming takes the value of T at that time, and
 a resend does not re-arm. A write is watched until its completion arrives, and
 a read until its last data flit arrives. A tracker of a stream whose
-``S_TIMEOUT`` is 0 when it is checked does not time out.
+``S_TIMEOUT`` is 0 when it is checked does not time out. Neither does a tracker
+armed while ``S_TIMEOUT`` was 0, until it is armed again.
 
 With the request first at the port in cycle t0 and T > 0:
 
@@ -1183,9 +1193,9 @@ With the request first at the port in cycle t0 and T > 0:
 
 A tracker that has not sent its request is timed from the cycle t1 in which it
 became ready. It does not time out before t1 + 256·T, and one still unsent in
-cycle t1 + 256·(T+2) + N + 3 has timed out. The ports do not show t1. It is no
-earlier than the handshake of the line op's last W beat for a write, or of the
-AR for a read.
+cycle t1 + 256·(T+2) + N + 3 has timed out. The ports do not show t1 and give
+no later bound for it. It is no earlier than the handshake of the line op's
+last W beat for a write, or of the AR for a read.
 
 In between, either outcome is allowed. A response that the bridge sees in the
 cycle its timeout fires wins, and the timeout is dropped.
@@ -1199,8 +1209,8 @@ again if the stream was re-enabled since.
 
 A timed-out read answers SLVERR on every beat of the line, with RDATA zero and
 RUSER all ones, when the line's turn comes. If its request was sent, its
-tracker stays until all its late flits have arrived, which are then discarded,
-and the line stays in flight until then. If not, the request is never sent.
+tracker stays until all its late flits have arrived, which are then discarded
+without a record, and the line stays in flight until then. If not, the request is never sent.
 
 A tracker that timed out before its request keeps its place on its line. It
 leaves once every older operation on the line has finished, and the next

@@ -98,6 +98,8 @@ use them as given.
      - Value
    * - Write completion latency after the request reaches the home
      - uniform over 30 to 60 cycles
+   * - Data-buffer grant after the request
+     - 1 to 4 cycles
    * - Read data latency
      - uniform over 60 to 100 cycles
    * - Refusal (retry) latency
