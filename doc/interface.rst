@@ -1210,7 +1210,8 @@ again if the stream was re-enabled since.
 A timed-out read answers SLVERR on every beat of the line, with RDATA zero and
 RUSER all ones, when the line's turn comes. If its request was sent, its
 tracker stays until all its late flits have arrived, which are then discarded
-without a record, and the line stays in flight until then. If not, the request is never sent.
+without a record, and the line stays in flight until then. If not, the
+request is never sent.
 
 A tracker that timed out before its request keeps its place on its line. It
 leaves once every older operation on the line has finished, and the next
