@@ -1082,69 +1082,78 @@ so every layout is a reduced cut of about 40,000 cells or less. Buffers above
 Cuts
 ----
 
-The cell counts below come from synthesis of each candidate alone.
+``make pnr`` lays out the seven cuts below, one after the other. The cell
+counts come from synthesis of each cut alone (``make -C syn cut_synth
+CUT=<cut>``), and utilization is the core utilization of its floorplan. Every
+cut has a placement density of 0.60.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 22 36 10 10
+   :widths: 20 18 32 10 8 12
 
    * - Cut
      - Top
      - Parameters
      - Cells
-     - In ``make pnr``
-   * - ``order_32x48x8``
-     - ``mkc_order_engine``
-     - 32 write and 48 read trackers, 8 streams
-     - 68,871
-     - no
-   * - ``order_24x36x8``
-     - ``mkc_order_engine``
-     - 24 write and 36 read trackers, 8 streams
-     - 53,964
-     - no
+     - Utilization
+     - Layout result
    * - ``order_16x24x4``
      - ``mkc_order_engine``
      - 16 write and 24 read trackers, 4 streams
      - 35,963
+     - 40%
      - yes
-   * - ``small``
-     - ``mkc_iocu``
-     - the small configuration (256 bits, 8 and 8 trackers, 1 stream, 2
-       slices)
-     - 97,229
-     - no
    * - ``frontend_small``
      - ``mkc_axi_frontend``
      - 256 bits, 8 and 8 trackers, 1 stream
      - 24,877
-     - yes
-   * - ``frontend_mixed``
-     - ``mkc_axi_frontend``
-     - 256 bits, 32 and 48 trackers, 4 streams
-     - 35,121
+     - 40%
      - no
-   * - ``rd_tracker_mixed``
+   * - ``wr_tracker_32x8``
+     - ``mkc_wr_tracker``
+     - 32 write trackers, 8 streams
+     - 18,385
+     - 40%
+     - no
+   * - ``rd_tracker_24x4``
      - ``mkc_rd_tracker``
-     - 256 bits, 48 trackers, 4 streams
-     - 49,170
+     - 256 bits, 24 read trackers, 4 streams
+     - 29,123
+     - 40%
+     - no
+   * - ``fabric_port_default``
+     - ``mkc_fabric_port``
+     - the default configuration
+     - 33,347
+     - 40%
+     - no
+   * - ``containment_mixed``
+     - ``mkc_containment``
+     - 32 write and 48 read trackers, 4 streams
+     - 33,665
+     - 40%
+     - no
+   * - ``regs_default``
+     - ``mkc_regs``
+     - the default configuration
+     - 5,899
+     - 15%
      - no
 
 The ordering engine holds the deepest logic (the commit pick and the hazard
-CAM), so it is laid out first, at the largest tracker and stream counts that
-fit. The fence queue keeps its 32 entries at every size, which is why the
-engine does not shrink in proportion. The whole block at the small size is
-too large, so ``make pnr`` synthesizes it only, for the gate-level checks.
-The front end is laid out at the small size because it carries the write
-buffer macros.
+CAM), so it is laid out at the largest tracker and stream counts that fit. The
+fence queue keeps its 32 entries at every size, which is why the engine does
+not shrink in proportion. The front end is laid out at the small size because
+it carries the write buffer macros. The registers fan their per-stream
+settings out to every unit, so their cut has more pins than a 40% core has
+room for on its edge, and it gets a larger die.
 
-No layout covers the ordering engine at its default 64 write and 96 read
-trackers and 32 streams (126,000 to 143,000 cells), where its commit pick and
-hazard CAM are deepest. The containment unit, the fabric port, the write and
-read trackers and the registers are not laid out at any size. Their paths are
-timed only before placement, by ``make synth`` of the default design.
-
-Every cut uses a core utilization of 40% and a placement density of 0.60.
+The whole block at the small size (97,229 cells) is too large to lay out, so
+``make pnr`` synthesizes it only, for the gate-level checks. No layout covers
+the ordering engine at its default 64 write and 96 read trackers and 32
+streams (126,000 to 143,000 cells). Until the other six cuts have a result,
+the paths of their units are timed only before placement, by ``make synth``
+of the default design.
 
 Port delays
 -----------
@@ -1225,9 +1234,14 @@ routed, extracted design.
      - 0
      -
 
-The front-end cut has no result. Its first run stopped in floorplan, and the
-second was stopped in its first detail routing iteration. After global
-routing, with estimated wires, its worst setup slack at WC was +1.109 ns.
+Only the ordering engine cut has a result. The front-end cut has run three
+times without one: the first run stopped in floorplan, and the second and
+third were stopped in detail routing. After global routing, with estimated
+wires, its worst setup slack at WC was +1.109 ns. The read tracker cut was
+stopped in its first detail routing iteration, with +0.924 ns after global
+routing. The register cut was stopped in detail routing when the machine ran
+out of memory. The write tracker, fabric port and containment cuts have not
+been run.
 
 The ordering engine cut meets 3,000 ps at both corners. Its worst setup path
 at WC runs from the ``cu_oe_hold`` input into the strict burst registers of
