@@ -139,6 +139,7 @@ module mkc_home
   mkc_hn_request_t          in_pl_request_q;
   mkc_hn_ack_t              in_tk_ack;
   logic                     in_tk_link_abort;
+  logic                     in_all_link_down;
   mkc_hn_snoop_response_t   in_sn_response [NUM_CPU_PORTS];
   mkc_hn_dbuf_write_t       in_dt_write;
   logic [DATA_WIDTH-1:0]    in_dt_write_data;
@@ -260,6 +261,7 @@ module mkc_home
     .tk_all_free              (tk_all_free),
     .in_tk_ack                (in_tk_ack),
     .in_tk_link_abort         (in_tk_link_abort),
+    .in_all_link_down         (in_all_link_down),
     .tk_in_link_clean         (tk_in_link_clean),
     .tk_in_answered_q         (tk_in_answered_q),
     .tk_in_data_expected_q    (tk_in_data_expected_q),
@@ -292,6 +294,7 @@ module mkc_home
     .in_pl_request_q        (in_pl_request_q),
     .pl_in_ready_q          (pl_in_ready_q),
     .pl_in_init_done_q      (pl_in_init_done_q),
+    .in_all_link_down       (in_all_link_down),
     .pl_tk_alloc            (pl_tk_alloc),
     .pl_tk_load             (pl_tk_load),
     .tk_pl_sf_write_q       (tk_pl_sf_write_q),
@@ -321,6 +324,7 @@ module mkc_home
     .pl_all_line_q          (pl_all_line_q),
     .in_tk_ack              (in_tk_ack),
     .in_tk_link_abort       (in_tk_link_abort),
+    .in_all_link_down       (in_all_link_down),
     .tk_in_link_clean       (tk_in_link_clean),
     .tk_in_answered_q       (tk_in_answered_q),
     .tk_in_data_expected_q  (tk_in_data_expected_q),
@@ -464,6 +468,7 @@ module mkc_home
     .clk                      (clk),
     .rst_n                    (rst_n),
     .io_link_rst_n            (io_link_rst_n),
+    .in_all_link_down         (in_all_link_down),
     .slice_id                 (slice_id),
     .io_txreq_valid           (io_txreq_valid),
     .io_txreq                 (io_txreq),

@@ -15,6 +15,7 @@ module mkc_hn_egress_checker
   input logic [NUM_PORTS-1:0]    credit_used [3],
   input logic [NUM_PORTS-1:0]    credit_bypass,
   input logic [NUM_PORTS-1:0]    live,
+  input logic [NUM_PORTS-1:0]    may_send,
   input mkc_hn_tx_want_t         want [NUM_TRACKERS],
   input logic [NUM_TRACKERS-1:0] grant_sent,
   input logic [NUM_TRACKERS-1:0] completion_sent,
@@ -43,6 +44,12 @@ module mkc_hn_egress_checker
       endproperty
       assert property (p_credit_live)
       else $error("port %0d channel %0d used a credit in its link reset", p, c);
+
+      property p_credit_link_down;
+        @(posedge clk) disable iff (!rst_n) !may_send[p] |-> used == '0;
+      endproperty
+      assert property (p_credit_link_down)
+      else $error("port %0d channel %0d used a credit while its link was down", p, c);
 
       property p_credit_bound;
         @(posedge clk) disable iff (!rst_n)
@@ -109,6 +116,7 @@ bind mkc_hn_egress mkc_hn_egress_checker #(
   .credit_used      (credit_used),
   .credit_bypass    (credit_bypass),
   .live             (live),
+  .may_send         (may_send),
   .want             (tk_all_want_q),
   .grant_sent       (eg_tk_grant_sent),
   .completion_sent  (eg_tk_completion_sent),

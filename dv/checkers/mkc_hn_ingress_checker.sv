@@ -11,6 +11,7 @@ module mkc_hn_ingress_checker
   input logic                     clk,
   input logic                     rst_n,
   input logic                     io_link_rst_n,
+  input logic                     in_all_link_down,
   input logic                     pl_in_init_done_q,
   input logic                     io_rxreq_rd_credit,
   input logic                     io_rxreq_wr_credit,
@@ -54,6 +55,13 @@ module mkc_hn_ingress_checker
 
   a_no_io_credit_in_link_reset :
   assert property (@(posedge clk) disable iff (!rst_n) !io_link_rst_n |-> !io_credit);
+
+  // LINK DOWN
+  a_link_down_after_link_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !io_link_rst_n |=> in_all_link_down);
+
+  a_no_io_credit_while_link_down :
+  assert property (@(posedge clk) disable iff (!rst_n) in_all_link_down |-> !io_credit);
 
   // FIRST I/O CREDITS AFTER MAIN RESET
   // Both request lanes must receive credits soon after the filter clear with the link high.
@@ -146,6 +154,7 @@ bind mkc_hn_ingress mkc_hn_ingress_checker #(
   .clk                      (clk),
   .rst_n                    (rst_n),
   .io_link_rst_n            (io_link_rst_n),
+  .in_all_link_down         (in_all_link_down),
   .pl_in_init_done_q        (pl_in_init_done_q),
   .io_rxreq_rd_credit       (io_rxreq_rd_credit),
   .io_rxreq_wr_credit       (io_rxreq_wr_credit),

@@ -15,6 +15,7 @@ module mkc_hn_egress
   input  logic                     clk,
   input  logic                     rst_n,
   input  logic                     io_link_rst_n,
+  input  logic                     in_all_link_down,  // bridge transactions are abandoned
   input  logic [SLICE_W-1:0]       slice_id,
 
   // I/O PORT TX
@@ -156,8 +157,11 @@ module mkc_hn_egress
   endfunction
 
   // PORT STATE
-  // Nothing is sent and no credit is counted while a port is in reset.
+  // Nothing is sent and no credit is counted while a port is in reset. After a link reset the
+  // I/O port counts the bridge's credits at once but sends nothing until its link is up again,
+  // because until then every message for the bridge belongs to a transaction being abandoned.
   logic [NUM_PORTS-1:0] live;
+  logic [NUM_PORTS-1:0] may_send;
   logic [NUM_PORTS-1:0] credit_in [CHANNELS];
   logic [NUM_PORTS-1:0] credit_used [CHANNELS];
   logic [NUM_PORTS-1:0] credit_bypass;  // a second data credit in the cycle of an R bypass
@@ -166,11 +170,13 @@ module mkc_hn_egress
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_live
     if (p == IO) begin : g_io
       assign live[p]                   = io_link_rst_n;
+      assign may_send[p]               = io_link_rst_n & ~in_all_link_down;
       assign credit_in[CHANNEL_REQ][p] = io_txreq_credit;
       assign credit_in[CHANNEL_RSP][p] = io_txrsp_credit;
       assign credit_in[CHANNEL_DAT][p] = io_txdat_credit;
     end else begin : g_cpu
       assign live[p]                   = 1'b1;
+      assign may_send[p]               = 1'b1;
       assign credit_in[CHANNEL_REQ][p] = cpu_txreq_credit[p];
       assign credit_in[CHANNEL_RSP][p] = cpu_txrsp_credit[p];
       assign credit_in[CHANNEL_DAT][p] = cpu_txdat_credit[p];
@@ -261,7 +267,7 @@ module mkc_hn_egress
     assign source_request[REQ_GRANT]        = grant_valid;
     assign source_request[REQ_CREDIT_GRANT] = in_eg_credit_grant_q[p];
 
-    assign fire = live[p] & (credit_q[CHANNEL_REQ][p] != '0) & source_valid;
+    assign fire = may_send[p] & (credit_q[CHANNEL_REQ][p] != '0) & source_valid;
 
     mkc_rr_arbiter #(
       .N(REQ_SOURCES)
@@ -359,7 +365,7 @@ module mkc_hn_egress
     assign source_request[RSP_COMPLETION] = completion_valid;
     assign source_request[RSP_RETRY]      = in_eg_retry_q[p].valid;
 
-    assign fire = live[p] & (credit_q[CHANNEL_RSP][p] != '0) & source_valid;
+    assign fire = may_send[p] & (credit_q[CHANNEL_RSP][p] != '0) & source_valid;
 
     mkc_rr_arbiter #(
       .N(RSP_SOURCES)
@@ -491,7 +497,7 @@ module mkc_hn_egress
     bypass = 1'b0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       if (beat_port == mkc_hn_port_index_t'(p)) begin
-        bypass = live[p] & (credit_q[CHANNEL_DAT][p] != '0) & ~response_at[p] & ~nondata_at[p];
+        bypass = may_send[p] & (credit_q[CHANNEL_DAT][p] != '0) & ~response_at[p] & ~nondata_at[p];
       end
     end
     bypass = bypass & mem_all_r_q.valid & beat_known & beat_want.data_bypass & ~beat_want.data;
@@ -513,7 +519,7 @@ module mkc_hn_egress
   mkc_hn_port_index_t      data_port;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_open
-    assign port_open[p] = live[p] & (credit_q[CHANNEL_DAT][p] > CREDIT_W'(bypass_at[p]));
+    assign port_open[p] = may_send[p] & (credit_q[CHANNEL_DAT][p] > CREDIT_W'(bypass_at[p]));
   end
 
   always_comb begin

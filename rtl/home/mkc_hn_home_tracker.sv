@@ -24,7 +24,7 @@ module mkc_hn_home_tracker
 
   // INGRESS
   input  logic                      ack_hit,
-  input  logic                      link_abort,
+  input  logic                      link_down,        // bridge transactions are abandoned
   input  logic                      leave_grant,      // may leave its chain this cycle
 
   // SNOOP UNIT
@@ -434,7 +434,8 @@ module mkc_hn_home_tracker
     end
 
     // LINK RESET
-    if (link_abort && port_d == IO_PORT && state_d != HOME_IDLE) begin
+    // A bridge read awaits no acknowledge, so it is abandoned as soon as the link is down.
+    if (link_down && port_d == IO_PORT && state_d != HOME_IDLE) begin
       abandon_d = 1'b1;
     end
 
@@ -608,6 +609,12 @@ module mkc_hn_home_tracker
     unique case (state_q)
       HOME_WAIT_LINE: begin
         if (abandon_d && leave_grant && !load_hit && !alloc_hit) begin
+          state_d = HOME_IDLE;
+        end
+      end
+      HOME_LOOKUP: begin
+        // The pipeline drops a bridge lookup while the link is down.
+        if (abandon_d && !load_hit) begin
           state_d = HOME_IDLE;
         end
       end

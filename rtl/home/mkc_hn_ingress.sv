@@ -59,6 +59,7 @@ module mkc_hn_ingress
   input  logic [NUM_TRACKERS-1:0]  tk_all_free,            // index back in its pool
   output mkc_hn_ack_t              in_tk_ack,
   output logic                     in_tk_link_abort,       // acknowledges applied, abandon the rest
+  output logic                     in_all_link_down,       // from the link reset to the credits
   input  logic                     tk_in_link_clean,       // no bridge transaction left
   input  logic [NUM_TRACKERS-1:0]  tk_in_answered_q,
   input  logic [NUM_TRACKERS-1:0]  tk_in_data_expected_q,  // grant sent, line not yet in
@@ -204,8 +205,9 @@ module mkc_hn_ingress
   end
 
   // LINK RESET OF THE I/O PORT
-  // Acknowledges already queued are applied first, then the trackers abandon the rest, and
-  // credits go out again once no bridge transaction is left.
+  // The link is down from the cycle after the link reset begins until the port's credits go
+  // out again. Acknowledges already queued are applied first, then the writes still waiting
+  // for one are abandoned too, and credits go out again once no bridge transaction is left.
   typedef enum logic [1:0] {
     LINK_INIT  = 2'd0,
     LINK_UP    = 2'd1,
@@ -260,6 +262,7 @@ module mkc_hn_ingress
   end
 
   assign in_tk_link_abort = (link_state_q == LINK_ABORT);
+  assign in_all_link_down = ~link_up;
 
   // CREDITS
   logic [LANES-1:0]     lane_consume;

@@ -18,6 +18,7 @@ module mkc_hn_pipeline
   input  mkc_hn_request_t         in_pl_request_q,
   output logic                    pl_in_ready_q,      // low when a waiter takes the slot
   output logic                    pl_in_init_done_q,  // every way written invalid after reset
+  input  logic                    in_all_link_down,   // bridge lookups are dropped
 
   // TRACKERS
   output mkc_hn_alloc_t           pl_tk_alloc,        // hazard stage
@@ -206,6 +207,7 @@ module mkc_hn_pipeline
   logic                  d_victim;
   logic                  d_give_up;
   logic                  d_needs_snoop;
+  logic                  d_dropped;
   logic                  d_fire;
   logic                  d_evict;
   logic                  d_record;
@@ -707,8 +709,11 @@ module mkc_hn_pipeline
                        & evict_available;
   assign d_give_up     = d_q.allocate & ~d_use_free & ~d_victim;
   assign d_needs_snoop = d_q.snoop_valid | (d_victim & (d_q.victim_entry.presence != '0));
-  assign stall         = d_q.stage.item.valid & d_needs_snoop & ~sn_pl_ready_q;
-  assign d_fire        = d_q.stage.item.valid & ~stall & ~tk_all_free[d_q.stage.flat];
+  // A bridge request that reaches decide while the link is down was abandoned before its
+  // lookup, so it snoops nothing, takes no way and leaves the filter as it is.
+  assign d_dropped     = in_all_link_down & (d_q.stage.item.port == IO_PORT);
+  assign stall         = d_q.stage.item.valid & ~d_dropped & d_needs_snoop & ~sn_pl_ready_q;
+  assign d_fire        = d_q.stage.item.valid & ~d_dropped & ~stall & ~tk_all_free[d_q.stage.flat];
   assign d_evict       = d_fire & d_victim;
   assign d_record      = ~d_give_up & (d_q.match.hit | d_use_free | d_victim);
 

@@ -22,6 +22,7 @@ module mkc_hn_write_tracker
   input  logic                   ack_hit,
   input  logic                   ack_commit,
   input  logic                   link_abort,
+  input  logic                   link_down,
   input  logic                   leave_grant,    // may leave its chain this cycle
 
   // SNOOP UNIT
@@ -263,7 +264,9 @@ module mkc_hn_write_tracker
     end
 
     // LINK RESET
-    if (link_abort && state_d != IOW_IDLE && !ack_d) begin
+    // A write that waits for its acknowledge is abandoned only once the acknowledges queued
+    // before the link reset are applied, and every other write as soon as the link is down.
+    if ((link_abort || (link_down && !ack_expected_q)) && state_d != IOW_IDLE && !ack_d) begin
       abandon_d = 1'b1;
     end
 
@@ -303,6 +306,12 @@ module mkc_hn_write_tracker
     unique case (state_q)
       IOW_WAIT_LINE: begin
         if (abandon_d && leave_grant && !load_hit && !alloc_hit) begin
+          state_d = IOW_IDLE;
+        end
+      end
+      IOW_LOOKUP: begin
+        // The pipeline drops a bridge lookup while the link is down.
+        if (abandon_d && !load_hit) begin
           state_d = IOW_IDLE;
         end
       end

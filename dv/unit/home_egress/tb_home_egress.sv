@@ -30,6 +30,7 @@ module tb_home_egress
   logic                  clk;
   logic                  rst_n;
   logic                  io_link_rst_n;
+  logic                  in_all_link_down;
   logic [SLICE_W-1:0]    slice_id;
   logic                  io_txreq_valid;
   mkc_fab_rxreq_t        io_txreq;
@@ -82,6 +83,7 @@ module tb_home_egress
     .clk                      (clk),
     .rst_n                    (rst_n),
     .io_link_rst_n            (io_link_rst_n),
+    .in_all_link_down         (in_all_link_down),
     .slice_id                 (slice_id),
     .io_txreq_valid           (io_txreq_valid),
     .io_txreq                 (io_txreq),
@@ -187,6 +189,9 @@ module tb_home_egress
   int                    bypassed;
   int                    nondata_flits;
   int                    link_resets;
+  bit                    link_old;                // I/O jobs of before the link reset still want
+  int                    abandon_at;              // cycle the old I/O jobs are dropped
+  int                    up_at;                   // earliest cycle the link is up again
   bit                    traffic_on;
 
   function automatic mkc_hn_tracker_t identity(int flat);
@@ -388,7 +393,7 @@ module tb_home_egress
       if (job[t].kind != JOB_IDLE || $urandom_range(99) < 50 || read_owed(t)) continue;
       if (t >= HOME_TRACKERS + IO_WRITE_TRACKERS) continue;
       p = (t >= HOME_TRACKERS) ? IO : $urandom_range(NC);
-      if (p == IO && !io_link_rst_n) continue;
+      if (p == IO && (!io_link_rst_n || in_all_link_down)) continue;
       tag = mkc_tag_t'($urandom);
       if (tag_busy(p, tag)) continue;
       job[t] = idle_job(p, tag);
@@ -433,7 +438,7 @@ module tb_home_egress
       end
     end
     for (int p = 0; p < NP; p++) begin
-      if (p == IO && !io_link_rst_n) continue;
+      if (p == IO && (!io_link_rst_n || in_all_link_down)) continue;
       if (retries[p].size() < 4 && $urandom_range(99) < 3) retries[p].push_back($urandom);
       if ($urandom_range(99) < 3) credit_grants[p]++;
     end
@@ -543,6 +548,9 @@ module tb_home_egress
     end
     if (!io_link_rst_n && (io_txreq_valid || io_txrsp_valid || io_txdat_valid)) begin
       fail("I/O port message during its link reset");
+    end
+    if (in_all_link_down && (io_txreq_valid || io_txrsp_valid || io_txdat_valid)) begin
+      fail("I/O port message while its link is down");
     end
     if (io_txreq_valid) begin
       message_t seen = blank(0, (io_txreq.kind == FAB_CREDIT_GRANT) ? int'(CHI_CREDIT_GRANT) :
@@ -715,6 +723,9 @@ module tb_home_egress
     slice_id = 3'($urandom);
     rst_n = 1'b0;
     io_link_rst_n = 1'b1;
+    in_all_link_down = 1'b1;
+    link_old = 1'b0;
+    up_at = 1 + $urandom_range(8);
     cycle = 0;
     errors = 0;
     traffic_on = 1'b1;
@@ -732,15 +743,33 @@ module tb_home_egress
       step();
       cycle++;
       @(negedge clk);
+      // The link is down from the cycle after the link reset until the old I/O jobs are gone.
+      if (!io_link_rst_n) in_all_link_down = 1'b1;
       if (!io_link_rst_n && $urandom_range(99) < 30) io_link_rst_n = 1'b1;
+      if (link_old && cycle >= abandon_at) begin
+        for (int t = 0; t < NT; t++) if (job[t].port == IO) job[t] = idle_job(0, '0);
+        link_old = 1'b0;
+      end
+      if (in_all_link_down && io_link_rst_n && !link_old && cycle >= up_at) begin
+        in_all_link_down = 1'b0;
+      end
       if (cycle % 2500 == link_at % 2500 && cycle < CYCLES - 2000) begin
-        // link reset of the I/O port in the middle of traffic
+        // link reset of the I/O port in the middle of traffic, old I/O wants held a while
+        job_t kept [NT];
+        kept = job;
         io_link_rst_n = 1'b0;
         stand_in_reset(1'b1);
+        job = kept;
+        link_old = 1'b1;
+        abandon_at = cycle + 1 + $urandom_range(4);
+        up_at = abandon_at + $urandom_range(3);
         link_resets++;
       end
       if (cycle == reset_at) begin
         rst_n = 1'b0;
+        in_all_link_down = 1'b1;
+        link_old = 1'b0;
+        up_at = cycle + 1 + $urandom_range(8);
         stand_in_reset(1'b0);
         drive();
         repeat (2) @(posedge clk);

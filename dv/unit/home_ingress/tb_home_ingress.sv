@@ -66,6 +66,7 @@ module tb_home_ingress
   logic [NT-1:0]         tk_all_free;
   mkc_hn_ack_t           in_tk_ack;
   logic                  in_tk_link_abort;
+  logic                  in_all_link_down;
   logic                  tk_in_link_clean;
   logic [NT-1:0]         tk_in_answered_q;
   logic [NT-1:0]         tk_in_data_expected_q;
@@ -127,6 +128,7 @@ module tb_home_ingress
     .tk_all_free              (tk_all_free),
     .in_tk_ack                (in_tk_ack),
     .in_tk_link_abort         (in_tk_link_abort),
+    .in_all_link_down         (in_all_link_down),
     .tk_in_link_clean         (tk_in_link_clean),
     .tk_in_answered_q         (tk_in_answered_q),
     .tk_in_data_expected_q    (tk_in_data_expected_q),

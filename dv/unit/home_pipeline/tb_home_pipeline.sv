@@ -70,6 +70,7 @@ module tb_home_pipeline
     .in_pl_request_q        (in_pl_request_q),
     .pl_in_ready_q          (pl_in_ready_q),
     .pl_in_init_done_q      (pl_in_init_done_q),
+    .in_all_link_down       (1'b0),
     .pl_tk_alloc            (pl_tk_alloc),
     .pl_tk_load             (pl_tk_load),
     .tk_pl_sf_write_q       (tk_pl_sf_write_q),

@@ -42,6 +42,7 @@ module mkc_hn_tracker_harness
   mkc_line_addr_t          pl_all_line_q [NUM_TRACKERS];
   mkc_hn_ack_t             in_tk_ack;
   logic                    in_tk_link_abort;
+  logic                    in_all_link_down;
   logic                    tk_in_link_clean;
   logic [NUM_TRACKERS-1:0] tk_in_answered_q;
   logic [NUM_TRACKERS-1:0] tk_in_data_expected_q;
@@ -81,6 +82,7 @@ module mkc_hn_tracker_harness
     .pl_all_line_q          (pl_all_line_q),
     .in_tk_ack              (in_tk_ack),
     .in_tk_link_abort       (in_tk_link_abort),
+    .in_all_link_down       (in_all_link_down),
     .tk_in_link_clean       (tk_in_link_clean),
     .tk_in_answered_q       (tk_in_answered_q),
     .tk_in_data_expected_q  (tk_in_data_expected_q),
@@ -811,6 +813,7 @@ module mkc_hn_tracker_harness
     #1;
     rst_n            = 1'b0;
     in_tk_link_abort = 1'b0;
+    in_all_link_down = 1'b0;
     alloc_queue.delete();
     load_queue.delete();
     done_queue.delete();
@@ -887,6 +890,7 @@ module mkc_hn_tracker_harness
     failures             = 0;
     rst_n                = 1'b0;
     in_tk_link_abort     = 1'b0;
+    in_all_link_down     = 1'b0;
     rg_tk_snoop_timeout  = SNOOP_TIMEOUT_RESET;
     rg_tk_mem_timeout    = MEM_TIMEOUT_RESET;
     rg_tk_req_timeout    = REQ_TIMEOUT_RESET;

@@ -780,6 +780,7 @@
     end
     @(posedge clk);
     #1;
+    in_all_link_down = 1'b1;
     in_tk_link_abort = 1'b1;
   endtask
 
@@ -795,6 +796,7 @@
     @(posedge clk);
     #1;
     in_tk_link_abort = 1'b0;
+    in_all_link_down = 1'b0;
   endtask
 
   task automatic flow_link_write(int unsigned t, mkc_tag_t tag, link_phase_e phase);
