@@ -172,6 +172,12 @@ way in their CAM entry and use nothing else from the lookup. A request whose
 load cannot go out because a snoop queue is short of room (``sn_pl_ready_q``
 low) holds the decide stage, and the stages behind it hold with it.
 
+While the I/O link is down (``in_all_link_down``) a bridge request that
+reaches decide is dropped there. It sends no load and no snoop, takes no way
+or victim and never holds the decide stage. Its tracker has already been
+abandoned and frees without a lookup, which also clears any copy of the
+request left in the stages.
+
 Hazard CAM and wait chains
 --------------------------
 
@@ -406,10 +412,22 @@ out when a visit finds it open past its deadline, which meets the window in
 requester's non-data error where the flow still owes an answer, reports the
 event and moves the tracker to its drain state.
 
-``in_tk_link_abort`` rises once the ingress has applied every acknowledge that
-arrived before the link reset. Every bridge tracker then follows the link
-reset table of *Mackerel home interface*, section "Link reset of the I/O
-port". ``tk_in_link_clean`` is high while no bridge tracker is busy.
+The link reset is seen through two ingress outputs. ``in_all_link_down`` is
+high from the cycle after the first cycle of the link reset until the I/O port
+hands out its credits again. ``in_tk_link_abort`` rises once the ingress has
+applied every acknowledge that arrived before the link reset. Every bridge
+tracker follows the link reset table of *Mackerel home interface*, section
+"Link reset of the I/O port":
+
+* A bridge read, and a bridge write that has no completion out, is abandoned
+  as soon as the link is down, because no acknowledge can change its outcome.
+  A tracker still waiting for its lookup frees at once, since the pipeline
+  drops the lookup.
+* A bridge write whose completion is out is abandoned at
+  ``in_tk_link_abort`` unless its acknowledge has been applied by then.
+
+A tracker that is abandoned withdraws its grant, completion and data wants in
+the next cycle. ``tk_in_link_clean`` is high while no bridge tracker is busy.
 
 Snoop unit
 ==========
@@ -577,10 +595,12 @@ at the head of its lane while the waiting numbers would span half the number
 space. The request pick takes one head per cycle among the
 ports, round robin, and takes its tracker in the same cycle.
 
-On a link reset the ingress applies the acknowledges already in its queue,
-drops the port's refusals, reserves and waiting requests, raises
-``in_tk_link_abort`` and holds the port's credits until ``tk_in_link_clean``
-and ``io_link_rst_n`` are both high.
+On a link reset the ingress raises ``in_all_link_down``, applies the
+acknowledges already in its queue, drops the port's refusals, reserves and
+waiting requests, raises ``in_tk_link_abort`` and holds the port's credits
+until ``tk_in_link_clean`` and ``io_link_rst_n`` are both high and no bridge
+request is left in the pipeline slot. A request it gave to the pipeline in the
+first cycle of the link reset is abandoned with the others.
 
 The I/O port's credit counters are held at zero while the link is not up.
 They are loaded with the initial 8 credits in the cycle the link comes up,
@@ -635,6 +655,15 @@ port:
 A buffer response or a waiting non-data flit for the I/O port that a link
 reset overtakes is marked and dropped, so nothing reaches the bridge without a
 credit it handed out after the link reset.
+
+The I/O port counts the credits the bridge hands out after its reset at once,
+but picks nothing while ``in_all_link_down`` is high. Until the port's credits
+go out again every bridge transaction in the home is one that existed at the
+link reset, and the trackers withdraw their wants only a cycle or more after
+the link reset begins. Blocking the port for that whole time keeps every grant,
+completion, data flit and R bypass of an abandoned transaction away from the
+bridge, and it holds back nothing the bridge is owed, because no new
+transaction can start before the credits.
 
 Registers and errors
 ====================
