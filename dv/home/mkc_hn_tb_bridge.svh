@@ -83,12 +83,15 @@ class mkc_hn_tb_bridge;
   int                  uid_next;
   bit                  in_reset_q = 1;
   longint              cycle_one = -1;         // cycle 1 after the last reset of the port
+  longint              reset_end = -1;         // last reset cycle, when a test sets it ahead
+  bit                  credits_early;          // credits handed out again from reset_end + 1
   bit                  traffic_on = 1;
   bit                  acks_held;              // no acknowledge goes out while set
   bit                  lane_held[2];           // no new request on the lane while set
   bit                  data_held;              // no write data goes out while set
   mkc_fab_ack_t        injected_acks[$];       // acknowledges no transaction expects
   mkc_fab_wdat_t       injected_flits[$];      // data flits no grant asked for
+  longint              abandoned[int];         // tag to the reset that dropped its transaction
 
   // statistics
   int                  requests;
@@ -100,6 +103,7 @@ class mkc_hn_tb_bridge;
   int                  aborts;
   int                  link_resets;
   longint              first_credit_delay = -1;  // first lane credit after cycle 1
+  int                  stale_messages;         // home messages for abandoned transactions
 
   function new(mkc_hn_tb_config config_value, mkc_hn_tb_lines pool_value);
     cfg  = config_value;
@@ -116,7 +120,11 @@ class mkc_hn_tb_bridge;
 
   // RESET
   // A reset of the port is a reset of the bridge: every tag, credit and refusal is gone.
-  function void drop_all();
+  // An acknowledge on the wire in the first reset cycle is ignored by the home, so its
+  // transaction is abandoned with the open ones.
+  function void drop_all(longint now);
+    foreach (txns[tag]) abandoned[tag] = now;
+    if (ack_valid) abandoned[int'(ack.tag)] = now;
     txns.delete();
     line_busy.delete();
     for (int slice = 0; slice < MAX_SLICES; slice++) begin
@@ -148,19 +156,36 @@ class mkc_hn_tb_bridge;
     lines_freed_now.delete();
     if (in_reset) begin
       if (!in_reset_q) begin
-        drop_all();
+        drop_all(now);
         link_resets++;
       end
       in_reset_q = 1;
       drive_idle();
+      check_quiet(port, "while the port is in reset");
+      if (now == reset_end) begin
+        // The reset ends with this cycle, so the credits go out from the next one.
+        for (int channel = 0; channel < 3; channel++) begin
+          home_credit[channel].reset(BRIDGE_RX_CREDITS);
+          credit_out[channel] = home_credit[channel].next_wire(now + 1);
+        end
+        credits_early = 1;
+      end
       return;
     end
     if (in_reset_q) begin
       // The reset ended with this cycle, so the next one is cycle 1.
+      check_quiet(port, "in the cycle before cycle 1 after the reset of the port");
       in_reset_q = 0;
       cycle_one  = now + 1;
       first_credit_delay = -1;
-      for (int channel = 0; channel < 3; channel++) home_credit[channel].reset(BRIDGE_RX_CREDITS);
+      if (credits_early) begin
+        home_credit[0].count_wire(port.txreq_credit);
+        home_credit[1].count_wire(port.txrsp_credit);
+        home_credit[2].count_wire(port.txdat_credit);
+      end else begin
+        for (int channel = 0; channel < 3; channel++) home_credit[channel].reset(BRIDGE_RX_CREDITS);
+      end
+      credits_early = 0;
     end else begin
       receive(now, port);
     end
@@ -194,6 +219,30 @@ class mkc_hn_tb_bridge;
     home_credit[2].count_wire(port.txdat_credit);
   endfunction
 
+  // Every valid and credit output of the port is low while it is in reset, and the home holds
+  // no credit of the bridge before cycle 1.
+  function void check_quiet(mkc_hn_io_wires_t port, string when);
+    if (port.txreq_valid || port.txrsp_valid || port.txdat_valid) begin
+      mkc_hn_tb_error($sformatf("I/O message from the home %s", when));
+    end
+    if (port.rxreq_rd_credit || port.rxreq_wr_credit || port.rxrsp_credit || port.rxdat_credit)
+      mkc_hn_tb_error($sformatf("I/O credit from the home %s", when));
+  endfunction
+
+  // A message for a tag whose transaction a reset of the port abandoned, with no new
+  // transaction on the tag since, belongs to the abandoned one.
+  function bit stale(string what, int tag);
+    if (!abandoned.exists(tag)) return 0;
+    stale_messages++;
+    mkc_hn_tb_error($sformatf(
+                    "%s for tag %0d, whose transaction the port's reset in cycle %0d abandoned",
+                    what,
+                    tag,
+                    abandoned[tag]
+                    ));
+    return 1;
+  endfunction
+
   // The bridge owes a credit back from cycle n+2 at the latest.
   function int return_delay();
     return mkc_hn_percent(cfg.io_credit_late_percent) ? 1 : 0;
@@ -223,6 +272,7 @@ class mkc_hn_tb_bridge;
     begin
       int tag = int'(message.tag);
       mkc_hn_tb_io_txn txn;
+      if (stale("data-buffer grant", tag)) return;
       if (!txns.exists(tag) || !txns[tag].is_write || !txns[tag].awaiting) begin
         mkc_hn_tb_error($sformatf("data-buffer grant for tag %0d, which has no write waiting", tag
                         ));
@@ -251,6 +301,7 @@ class mkc_hn_tb_bridge;
     int              tag = int'(message.tag);
     mkc_hn_tb_io_txn txn;
     check_slice("I/O response", message.slice);
+    if (stale(message.kind == FAB_RETRY ? "retry" : "completion", tag)) return;
     if (!txns.exists(tag)) begin
       mkc_hn_tb_error($sformatf(
                       "%s for tag %0d, which has no request",
@@ -308,6 +359,7 @@ class mkc_hn_tb_bridge;
     int              tag = int'(port.txdat.tag);
     int              row = int'(port.txdat.beat);
     mkc_hn_tb_io_txn txn;
+    if (stale("read data flit", tag)) return;
     if (!txns.exists(
             tag
         ) || txns[tag].is_write || !(txns[tag].awaiting || txns[tag].rows_seen != 0)) begin
@@ -567,6 +619,7 @@ class mkc_hn_tb_bridge;
     txn.uid = uid_next++;
     txn.tag = tag;
     txns[tag] = txn;
+    abandoned.delete(tag);
     line_busy[txn.line] = tag;
     if (txn.is_write) stream_writes[txn.stream].push_back(txn);
   endfunction

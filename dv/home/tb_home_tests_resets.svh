@@ -7,12 +7,18 @@ function automatic void configure_reset_test();
       cfg.mem_latency_max = 90;
     end
     "reset_link_idle", "h3_link_phases": directed_only();
+    "link_reset_sweep": begin
+      // Every stale message of the sweep is reported, so the run is not cut short.
+      directed_only();
+      mkc_hn_tb_error_limit = 2000;
+    end
     default: ;
   endcase
 endfunction
 
 function automatic bit is_reset_test(string name);
-  return name inside {"reset_main_mid", "reset_link_mid", "reset_link_idle", "h3_link_phases"};
+  return name inside {"reset_main_mid", "reset_link_mid", "reset_link_idle", "h3_link_phases",
+                      "link_reset_sweep"};
 endfunction
 
 task automatic run_reset_test();
@@ -21,6 +27,7 @@ task automatic run_reset_test();
     "reset_link_mid":  test_reset_link_mid();
     "reset_link_idle": test_reset_link_idle();
     "h3_link_phases":  test_h3_link_phases();
+    "link_reset_sweep": test_link_reset_sweep();
     default: ;
   endcase
   wait_idle();
@@ -142,3 +149,104 @@ task automatic test_h3_link_phases();
     give_up(line);
   end
 endtask
+
+// LINK RESET SWEEP
+// One bridge request, then io_link_rst_n low for one cycle d cycles after the request is at
+// the port. Each request has a tag of its own, so the bridge model tells a message of the
+// abandoned transaction from one of a later request. The line is read back afterwards, by
+// the bridge and by an agent, against the reference model.
+localparam int SWEEP_DELAYS = 13;
+localparam int SWEEP_WINDOW = 40;  // quiet cycles after each link reset
+
+task automatic wait_lane_credit(bit is_write);
+  int waited = 0;
+  while (!bridge.lane_credit[is_write].available() && !test_done) begin
+    @(posedge clk);
+    if (++waited == WAIT_LIMIT) begin
+      mkc_hn_tb_error($sformatf("no I/O lane credit in %0d cycles", WAIT_LIMIT));
+      break;
+    end
+  end
+endtask
+
+task automatic test_link_reset_sweep();
+  int    owner = NUM_CPU_PORTS - 1;
+  int    writes = 0;
+  int    reads = 0;
+  string kinds[4] = '{"write-full, commit", "read-snapshot", "write-partial, abort",
+                      "write-full over a dirty line"};
+  for (int delay = 0; delay < SWEEP_DELAYS; delay++) begin
+    for (int kind = 0; kind < 4; kind++) begin
+      longint          line = known_line((40 + kind) % cfg.sf_sets, delay);
+      bit              is_write = (kind != 1);
+      int              stale_before = bridge.stale_messages;
+      longint          at;
+      mkc_hn_tb_io_txn txn;
+      mkc_hn_tb_io_txn check;
+      if (kind == 3) begin
+        read_line_at(owner, line, CHI_READ_UNIQUE);
+        agents[owner].store(cycle, line);
+      end
+
+      // request in cycle at, link reset in cycle at + delay
+      wait_lane_credit(is_write);
+      @(posedge clk);
+      at = edge_count + 2;
+      case (kind)
+        0: txn = bridge.write_line(line, FAB_WR_FULL, mkc_hn_random_line(), '1, 0, 0, writes);
+        1: txn = bridge.read_line(line, FAB_RD_SNAPSHOT, cfg.io_write_tags + reads);
+        2:
+        txn = bridge.write_line(line, FAB_WR_PARTIAL, mkc_hn_random_line(), mkc_hn_random_mask(),
+                                0, 0, writes);
+        default:
+        txn = bridge.write_line(line, FAB_WR_FULL, mkc_hn_random_line(), '1, 0, 0, writes);
+      endcase
+      txn.at_cycle = at;
+      if (is_write) begin
+        txn.force_commit = (kind != 2);
+        writes = (writes + 1) % cfg.io_write_tags;
+      end else begin
+        reads = (reads + 1) % cfg.io_read_tags;
+      end
+      if (cfg.verbose > 0) begin
+        mkc_hn_tb_note($sformatf(
+                       "%s, tag %0d line 0x%0h in cycle %0d, link reset in cycle %0d",
+                       kinds[kind],
+                       txn.tag,
+                       line,
+                       at,
+                       at + delay
+                       ));
+      end
+      bridge.reset_end = at + delay;
+      wait_until_cycle(at + delay - 1);
+      io_link_rst_n <= 1'b0;
+      @(posedge clk);
+      io_link_rst_n <= 1'b1;
+      expect_true(txn.request_cycle == at, $sformatf(
+                  "%s at the port in cycle %0d, planned for %0d", txn.describe(), txn.request_cycle,
+                  at));
+      wait_cycles(SWEEP_WINDOW);
+
+      // line read back
+      check = bridge.read_line(line, FAB_RD_SNAPSHOT, cfg.io_write_tags + reads);
+      reads = (reads + 1) % cfg.io_read_tags;
+      wait_io(check);
+      give_up(line);
+      read_line_at(0, line, CHI_READ_SHARED);
+      give_up(line);
+      if (bridge.stale_messages != stale_before) begin
+        mkc_hn_tb_note($sformatf(
+                       "link reset %0d cycles after a %s: %0d stale messages",
+                       delay,
+                       kinds[kind],
+                       bridge.stale_messages - stale_before
+                       ));
+      end
+    end
+  end
+  mkc_hn_tb_note($sformatf(
+                 "link reset sweep: %0d link resets, %0d stale messages", bridge.link_resets,
+                 bridge.stale_messages));
+endtask
+
