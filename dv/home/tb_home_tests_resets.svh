@@ -12,13 +12,31 @@ function automatic void configure_reset_test();
       directed_only();
       mkc_hn_tb_error_limit = 2000;
     end
+    "link_reset_data": begin
+      // Bridge writes at full rate and CPU reads spread over many sets, so write data and
+      // memory R beats meet at the data buffer.
+      cfg.io_ops              = 6000;
+      cfg.io_req_percent      = 80;
+      cfg.io_read_percent     = 10;
+      cfg.io_data_delay_max   = 1;
+      cfg.io_abort_permille   = 100;
+      cfg.agent_ops           = 2000;
+      cfg.agent_req_percent   = 60;
+      cfg.agent_unique_percent = 20;
+      cfg.agent_store_percent = 10;
+      cfg.agent_evict_percent = 50;
+      cfg.pool_lines          = 256;
+      cfg.pool_sets           = 0;
+      cfg.mem_latency_min     = 4;
+      cfg.mem_latency_max     = 20;
+    end
     default: ;
   endcase
 endfunction
 
 function automatic bit is_reset_test(string name);
   return name inside {"reset_main_mid", "reset_link_mid", "reset_link_idle", "h3_link_phases",
-                      "link_reset_sweep"};
+                      "link_reset_sweep", "link_reset_data"};
 endfunction
 
 task automatic run_reset_test();
@@ -28,6 +46,7 @@ task automatic run_reset_test();
     "reset_link_idle": test_reset_link_idle();
     "h3_link_phases":  test_h3_link_phases();
     "link_reset_sweep": test_link_reset_sweep();
+    "link_reset_data": test_link_reset_data();
     default: ;
   endcase
   wait_idle();
@@ -250,3 +269,20 @@ task automatic test_link_reset_sweep();
                  bridge.stale_messages));
 endtask
 
+// LINK RESET AND DATA BUFFER
+// One-cycle link resets at random offsets in heavy traffic, so some of them withdraw a bridge
+// write data flit that waits at the data buffer behind memory R beats.
+localparam int DATA_LINK_RESETS = 150;
+
+task automatic test_link_reset_data();
+  int during_traffic = 0;
+  for (int round = 0; round < DATA_LINK_RESETS; round++) begin
+    wait_cycles(mkc_hn_range(30, 200));
+    if (!bridge.idle()) during_traffic++;
+    link_reset(1);
+  end
+  expect_true(during_traffic >= DATA_LINK_RESETS / 2, $sformatf(
+              "only %0d of %0d link resets came with bridge traffic open", during_traffic,
+              DATA_LINK_RESETS));
+  wait_done();
+endtask
