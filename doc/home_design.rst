@@ -600,11 +600,7 @@ acknowledges already in its queue, drops the port's refusals, reserves and
 waiting requests, raises ``in_tk_link_abort`` and holds the port's credits
 until ``tk_in_link_clean`` and ``io_link_rst_n`` are both high and no bridge
 request is left in the pipeline slot. A request it gave to the pipeline in the
-first cycle of the link reset is abandoned with the others. A bridge data flit
-that the data buffer turned away in favour of an R beat stays offered until
-the buffer takes it, even though the link reset flushes the port's queue,
-and the credits wait for it too. Its tracker has been abandoned and ignores
-the write, and it cannot be given to a new request before the write is done.
+first cycle of the link reset is abandoned with the others.
 
 The I/O port's credit counters are held at zero while the link is not up.
 They are loaded with the initial 8 credits in the cycle the link comes up,

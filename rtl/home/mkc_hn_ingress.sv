@@ -220,14 +220,13 @@ module mkc_hn_ingress
   logic                 link_up;
   logic                 link_start;
   logic                 io_busy;
-  logic                 io_write_held;
   logic [NUM_PORTS-1:0] response_empty;
   logic                 ack_io_q;
 
   assign link_up    = (link_state_q == LINK_UP);
   assign link_start = io_link_rst_n & (((link_state_q == LINK_INIT) & started_q) |
                                        ((link_state_q == LINK_ABORT) & tk_in_link_clean &
-                                        ~io_busy & ~io_write_held));
+                                        ~io_busy));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -424,7 +423,6 @@ module mkc_hn_ingress
     .rx_poison          (data_poison),
     .consume            (data_consume),
     .flush              (data_flush),
-    .io_write_held      (io_write_held),
     .response_empty     (response_empty),
     .lookup_tag         (data_tag),
     .lookup_index       (data_index),

@@ -26,7 +26,6 @@ module mkc_hn_ingress_data
   input  logic [POISON_W-1:0]   rx_poison [NUM_PORTS],
   output logic [NUM_PORTS-1:0]  consume,
   input  logic [NUM_PORTS-1:0]  flush,
-  output logic                  io_write_held,   // a bridge flit waits for the buffer
   input  logic [NUM_PORTS-1:0]  response_empty,  // no snoop response still on its way
 
   // TAG LOOKUP AND STATUS
@@ -72,8 +71,6 @@ module mkc_hn_ingress_data
   logic [STRB_W-1:0]    head_mask [NUM_PORTS];
   logic [POISON_W-1:0]  head_poison [NUM_PORTS];
   logic [FLAT_W-1:0]    index_q [NUM_PORTS];
-  logic [NUM_PORTS-1:0] kept;
-  logic [NUM_PORTS-1:0] drop;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_queue
     mkc_hn_in_data_t next_header;
@@ -85,7 +82,7 @@ module mkc_hn_ingress_data
     ) u_queue (
       .clk          (clk),
       .rst_n        (rst_n),
-      .flush        (drop[p]),
+      .flush        (flush[p]),
       .in_valid     (rx_valid[p]),
       .in_data      ({rx[p], rx_data[p], rx_mask[p], rx_poison[p]}),
       .take         (take[p]),
@@ -182,8 +179,8 @@ module mkc_hn_ingress_data
     // Snoop data may reach the head before its response has set the expectation.
     assign settled  = ~head[p].snoop | ((settle_q[p] == SETTLE_W'(SNOOP_SETTLE)) &
                                         response_empty[p]);
-    assign ready[p] = head_valid_q[p] & (kept[p] | (~flush[p] & sequence_ok & target_known[p] &
-                                                    wanted & ~stale));
+    assign ready[p] = head_valid_q[p] & ~flush[p] & sequence_ok & target_known[p] & wanted &
+                      ~stale;
     assign bad[p]   = head_valid_q[p] & ~flush[p] & ~ready[p] & (~head[p].snoop | settled);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -235,12 +232,6 @@ module mkc_hn_ingress_data
   );
 
   assign written = pick_valid & dt_in_write_ready;
-
-  // A write the buffer turned away stays offered until it is taken, even when a link reset
-  // flushes its port, and the link stays down until then.
-  assign kept          = held_q ? held_grant_q : '0;
-  assign drop          = flush & ~kept;
-  assign io_write_held = kept[IO];
 
   always_comb begin
     in_dt_write.valid  = pick_valid;
