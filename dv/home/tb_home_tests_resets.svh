@@ -164,6 +164,8 @@ task automatic test_h3_link_phases();
     wait_idle();
     check = bridge.read_line(line, FAB_RD_SNAPSHOT);
     wait_io(check);
+    // With one CPU port the reader is the owner, which keeps the line when no snoop came.
+    if (agents[0].state_of(line) != CACHE_I) give_up(line);
     read_line_at(0, line, CHI_READ_SHARED);
     give_up(line);
   end
