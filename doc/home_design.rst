@@ -424,14 +424,19 @@ credits slowly.
 
 A snoop response clears its pending bit. A response with data from the owner
 of an exclusive snoop sets the tracker's expectation (``sn_in_expect_q``),
-which tells the ingress that snoop data from that port is now wanted. Other
-snoop data is dropped in the ingress and logged. When every pending bit of a
+which tells the ingress that snoop data from that port is now wanted. A
+response with data from any other agent is logged and counts as a response
+without data, but its pending bit stays set and its drop bit
+(``sn_in_drop_q``) tells the ingress to drop that agent's flits for the
+tracker without a record. The ingress reports the last dropped flit
+(``in_sn_dropped``), which clears both bits. Snoop data that neither asks for
+is dropped in the ingress and logged. When every pending bit of a
 tracker is clear and any expected data is in (``dt_all_written``), the unit
 sends ``sn_tk_done`` with the dirty flag and the agents that kept S, one
 tracker per cycle. The round-robin pick over the trackers is registered, so
 ``sn_tk_done`` leaves a flop two cycles after the last response or data row.
 
-A pending bit stays set until the agent's snoop data is written, so
+A pending bit stays set until the agent's snoop data is written or dropped, so
 ``sn_tk_pending_q`` names every agent whose response or data is missing. A
 response that names no open snoop to its agent, a SnpUnique response with
 shared set and a response with data from an agent that is not the unique owner
@@ -555,7 +560,13 @@ its port's table and the trackers' status vectors
 (``tk_in_answered_q``, ``tk_in_ack_expected_q``). A live, unanswered tag is a
 protocol error, and a live, answered tag with an acknowledge outstanding makes
 the request wait at the head of its lane. Data flits are checked against
-``tk_in_data_expected_q`` and ``sn_in_expect_q`` before they are written.
+``tk_in_data_expected_q``, ``sn_in_expect_q`` and ``sn_in_drop_q`` before they
+are written.
+
+An unexpected message leaves its queue in the cycle it is found, so a burst
+on every channel never backs up. The ingress passes on the record of the
+first such channel of the cycle (request lanes, then responses, then data)
+and a bit per channel (``in_rg_unexpected_q``).
 
 The refusal list of each pool keeps the refused requests in refusal order,
 the free trackers and, for the home pool, one reserve per port. It follows
@@ -640,8 +651,14 @@ Registers and errors
 ====================
 
 The registers unit follows the map of *Mackerel home interface*, section
-"Registers", with offsets in the package. Each error source has one holding
-register and the log takes one record per cycle from the sources in turn. An
+"Registers", with offsets in the package. Each event type has one holding
+register, loaded with the first event of the type in a cycle, and the log
+takes one record per cycle from the holding registers in turn. The other
+events of the cycle, the ingress channels behind its record included, are
+counted in ``COUNTER`` and ``LOG_OVERFLOW`` at once. The status bit of an
+event is therefore set in the cycle after the event reaches the unit, whatever
+the log is doing, and a held record that finds the log full is lost within one
+round of the holding registers (12 cycles). An
 event with ``from_tracker`` set is completed from ``pl_all_line_q`` and
 ``tk_all_want_q`` of the tracker it names when it enters its holding register.
 The timeouts go to the trackers as ``rg_tk_snoop_timeout``,

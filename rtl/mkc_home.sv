@@ -135,11 +135,15 @@ module mkc_home
   output logic                     irq_fatal
 );
 
+  localparam int unsigned IN_CHANNELS = 3 * NUM_CPU_PORTS + 4;  // request lanes, responses, data
+
   // INGRESS SIGNALS
   mkc_hn_request_t          in_pl_request_q;
   mkc_hn_ack_t              in_tk_ack;
   logic                     in_tk_link_abort;
   mkc_hn_snoop_response_t   in_sn_response [NUM_CPU_PORTS];
+  logic [NUM_CPU_PORTS-1:0] in_sn_dropped;
+  mkc_hn_tracker_t          in_sn_dropped_id [NUM_CPU_PORTS];
   mkc_hn_dbuf_write_t       in_dt_write;
   logic [DATA_WIDTH-1:0]    in_dt_write_data;
   logic [STRB_W-1:0]        in_dt_write_mask;
@@ -147,6 +151,7 @@ module mkc_home
   mkc_hn_retry_t            in_eg_retry_q [NUM_PORTS];
   logic [NUM_PORTS-1:0]     in_eg_credit_grant_q;
   mkc_hn_err_event_t        in_rg_err [IN_ERR_PORTS];
+  logic [IN_CHANNELS-1:0]   in_rg_unexpected_q;
 
   // PIPELINE SIGNALS
   logic                     pl_in_ready_q;
@@ -172,6 +177,7 @@ module mkc_home
   // SNOOP UNIT SIGNALS
   logic                     sn_pl_ready_q;
   mkc_hn_snoop_expect_t     sn_in_expect_q [NUM_TRACKERS];
+  mkc_hn_presence_t         sn_in_drop_q [NUM_TRACKERS];
   mkc_hn_snoop_done_t       sn_tk_done;
   mkc_hn_presence_t         sn_tk_pending_q [NUM_TRACKERS];
   mkc_hn_snoop_message_t    sn_eg_snoop_q [NUM_CPU_PORTS];
@@ -266,6 +272,9 @@ module mkc_home
     .tk_in_ack_expected_q     (tk_in_ack_expected_q),
     .in_sn_response           (in_sn_response),
     .sn_in_expect_q           (sn_in_expect_q),
+    .sn_in_drop_q             (sn_in_drop_q),
+    .in_sn_dropped            (in_sn_dropped),
+    .in_sn_dropped_id         (in_sn_dropped_id),
     .in_dt_write              (in_dt_write),
     .in_dt_write_data         (in_dt_write_data),
     .in_dt_write_mask         (in_dt_write_mask),
@@ -275,7 +284,8 @@ module mkc_home
     .eg_in_retry_taken        (eg_in_retry_taken),
     .in_eg_credit_grant_q     (in_eg_credit_grant_q),
     .eg_in_credit_grant_taken (eg_in_credit_grant_taken),
-    .in_rg_err                (in_rg_err)
+    .in_rg_err                (in_rg_err),
+    .in_rg_unexpected_q       (in_rg_unexpected_q)
   );
 
   // REQUEST PIPELINE
@@ -357,6 +367,9 @@ module mkc_home
     .sn_pl_ready_q     (sn_pl_ready_q),
     .in_sn_response    (in_sn_response),
     .sn_in_expect_q    (sn_in_expect_q),
+    .sn_in_drop_q      (sn_in_drop_q),
+    .in_sn_dropped     (in_sn_dropped),
+    .in_sn_dropped_id  (in_sn_dropped_id),
     .dt_all_written    (dt_all_written),
     .sn_tk_done        (sn_tk_done),
     .sn_tk_pending_q   (sn_tk_pending_q),
@@ -538,6 +551,7 @@ module mkc_home
     .rg_tk_mem_timeout   (rg_tk_mem_timeout),
     .rg_tk_req_timeout   (rg_tk_req_timeout),
     .in_rg_err           (in_rg_err),
+    .in_rg_unexpected_q  (in_rg_unexpected_q),
     .pl_rg_err           (pl_rg_err),
     .tk_rg_err           (tk_rg_err),
     .sn_rg_err           (sn_rg_err),

@@ -6,7 +6,8 @@ module mkc_hn_ingress_checker
   parameter int unsigned NUM_CPU_PORTS     = 4,
   parameter int unsigned HOME_TRACKERS     = 64,
   parameter int unsigned IO_WRITE_TRACKERS = 64,
-  localparam int unsigned NUM_PORTS        = NUM_CPU_PORTS + 1
+  localparam int unsigned NUM_PORTS        = NUM_CPU_PORTS + 1,
+  localparam int unsigned ERR_SOURCES      = 3 * NUM_CPU_PORTS + 4
 ) (
   input logic                     clk,
   input logic                     rst_n,
@@ -24,7 +25,9 @@ module mkc_hn_ingress_checker
   input mkc_hn_retry_t            in_eg_retry_q [NUM_PORTS],
   input logic [NUM_PORTS-1:0]     eg_in_retry_taken,
   input logic [NUM_PORTS-1:0]     in_eg_credit_grant_q,
-  input logic [NUM_PORTS-1:0]     eg_in_credit_grant_taken
+  input logic [NUM_PORTS-1:0]     eg_in_credit_grant_taken,
+  input mkc_hn_err_event_t        in_rg_err [IN_ERR_PORTS],
+  input logic [ERR_SOURCES-1:0]   in_rg_unexpected_q
 );
 
   localparam int unsigned IO = NUM_CPU_PORTS;
@@ -107,6 +110,15 @@ module mkc_hn_ingress_checker
                    (in_pl_request_q.port == ((int'(in_pl_request_q.id.index) == IO) ? IO_PORT :
                                              mkc_hn_port_t'(in_pl_request_q.id.index))));
 
+  // UNEXPECTED MESSAGES
+  a_unexpected_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_rg_err[0].valid == (in_rg_unexpected_q != '0));
+
+  a_unexpected_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_rg_err[0].valid |-> in_rg_err[0].kind == ERR_PROTOCOL);
+
   // RETRIES AND GRANTS
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     // The link reset clears the I/O port's retry and grant, so only CPU ports hold.
@@ -159,5 +171,7 @@ bind mkc_hn_ingress mkc_hn_ingress_checker #(
   .in_eg_retry_q            (in_eg_retry_q),
   .eg_in_retry_taken        (eg_in_retry_taken),
   .in_eg_credit_grant_q     (in_eg_credit_grant_q),
-  .eg_in_credit_grant_taken (eg_in_credit_grant_taken)
+  .eg_in_credit_grant_taken (eg_in_credit_grant_taken),
+  .in_rg_err                (in_rg_err),
+  .in_rg_unexpected_q       (in_rg_unexpected_q)
 );

@@ -20,7 +20,8 @@ module mkc_hn_snoop_checker
   input logic                     written_expected,
   input logic [NUM_TRACKERS-1:0]  active_q,
   input mkc_hn_snoop_expect_t     expect_q [NUM_TRACKERS],
-  input mkc_hn_presence_t         pending_q [NUM_TRACKERS]
+  input mkc_hn_presence_t         pending_q [NUM_TRACKERS],
+  input mkc_hn_presence_t         drop_q [NUM_TRACKERS]
 );
 
   logic [NUM_CPU_PORTS-1:0] head_valid;
@@ -92,6 +93,13 @@ module mkc_hn_snoop_checker
     endproperty
     assert property (p_expect_active)
     else $error("tracker %0d expects snoop data outside an open snoop", t);
+
+    property p_drop_pending;
+      @(posedge clk) disable iff (!rst_n)
+      drop_q[t] != '0 |-> active_q[t] && (drop_q[t] & ~pending_q[t]) == '0 && !expect_valid[t];
+    endproperty
+    assert property (p_drop_pending)
+    else $error("tracker %0d drops snoop data outside an open snoop or beside owner data", t);
   end
 
 endmodule
@@ -115,5 +123,6 @@ bind mkc_hn_snoop mkc_hn_snoop_checker #(
   .written_expected (expect_q[written_flat].valid),
   .active_q         (active_q),
   .expect_q         (expect_q),
-  .pending_q        (pending_q)
+  .pending_q        (pending_q),
+  .drop_q           (drop_q)
 );

@@ -13,7 +13,8 @@ module mkc_hn_ingress
   localparam int unsigned NUM_PORTS        = NUM_CPU_PORTS + 1,
   localparam int unsigned NUM_TRACKERS     = HOME_TRACKERS + IO_WRITE_TRACKERS + EVICT_TRACKERS,
   localparam int unsigned STRB_W           = DATA_WIDTH / 8,
-  localparam int unsigned POISON_W         = DATA_WIDTH / 64
+  localparam int unsigned POISON_W         = DATA_WIDTH / 64,
+  localparam int unsigned ERR_SOURCES      = 3 * NUM_CPU_PORTS + 4  // lanes, responses, data
 ) (
   input  logic                     clk,
   input  logic                     rst_n,
@@ -67,6 +68,9 @@ module mkc_hn_ingress
   // SNOOP UNIT
   output mkc_hn_snoop_response_t   in_sn_response [NUM_CPU_PORTS],
   input  mkc_hn_snoop_expect_t     sn_in_expect_q [NUM_TRACKERS],
+  input  mkc_hn_presence_t         sn_in_drop_q [NUM_TRACKERS],
+  output logic [NUM_CPU_PORTS-1:0] in_sn_dropped,
+  output mkc_hn_tracker_t          in_sn_dropped_id [NUM_CPU_PORTS],
 
   // DATA BUFFER
   output mkc_hn_dbuf_write_t       in_dt_write,
@@ -82,7 +86,8 @@ module mkc_hn_ingress
   input  logic [NUM_PORTS-1:0]     eg_in_credit_grant_taken,
 
   // ERRORS
-  output mkc_hn_err_event_t        in_rg_err [IN_ERR_PORTS]
+  output mkc_hn_err_event_t        in_rg_err [IN_ERR_PORTS],
+  output logic [ERR_SOURCES-1:0]   in_rg_unexpected_q      // channels behind in_rg_err[0]
 );
 
   localparam int unsigned IO = NUM_CPU_PORTS;
@@ -90,8 +95,6 @@ module mkc_hn_ingress
   localparam int unsigned IO_READ_LANE = NUM_CPU_PORTS;
   localparam int unsigned IO_WRITE_LANE = NUM_CPU_PORTS + 1;
   localparam int unsigned FLAT_W = $clog2(NUM_TRACKERS);
-  localparam int unsigned ERR_SOURCES = LANES + 2 * NUM_PORTS;
-  localparam int unsigned ERR_SEL_W = $clog2(ERR_SOURCES);
 
   // slice fields are ignored, as the specification allows
   logic unused_slice;
@@ -425,6 +428,9 @@ module mkc_hn_ingress
     .lookup_index       (data_index),
     .status             (status),
     .sn_in_expect_q     (sn_in_expect_q),
+    .sn_in_drop_q       (sn_in_drop_q),
+    .in_sn_dropped      (in_sn_dropped),
+    .in_sn_dropped_id   (in_sn_dropped_id),
     .in_dt_write        (in_dt_write),
     .in_dt_write_data   (in_dt_write_data),
     .in_dt_write_mask   (in_dt_write_mask),
@@ -437,13 +443,14 @@ module mkc_hn_ingress
   );
 
   // ERRORS
-  // Unexpected messages wait at the head of their queue for the one error slot.
+  // Every unexpected message leaves its queue in the cycle it is found, so its status bit is
+  // set in time. Only the record of the first channel goes on, the registers count the rest
+  // as lost at the holding register.
   logic [ERR_SOURCES-1:0] error_request;
   mkc_hn_err_event_t      error_record [ERR_SOURCES];
-  logic                   error_valid;
-  logic [ERR_SOURCES-1:0] error_grant;
-  logic [ERR_SEL_W-1:0]   error_index;
+  mkc_hn_err_event_t      error_first;
   mkc_hn_err_event_t      error_q;
+  logic [ERR_SOURCES-1:0] unexpected_q;
 
   assign error_request = {data_error_request, response_error_request, lane_error_request};
 
@@ -456,32 +463,32 @@ module mkc_hn_ingress
     assign error_record[LANES+NUM_PORTS+p] = data_error_record[p];
   end
 
-  mkc_rr_arbiter #(
-    .N(ERR_SOURCES)
-  ) u_error_pick (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .req_i   (error_request),
-    .take_i  (error_valid),
-    .valid_o (error_valid),
-    .grant_o (error_grant),
-    .index_o (error_index)
-  );
+  always_comb begin
+    error_first = '0;
+    for (int s = ERR_SOURCES - 1; s >= 0; s--) begin
+      if (error_request[s]) begin
+        error_first = error_record[s];
+      end
+    end
+  end
 
-  assign lane_error_grant     = error_grant[LANES-1:0];
-  assign response_error_grant = error_grant[LANES+:NUM_PORTS];
-  assign data_error_grant     = error_grant[LANES+NUM_PORTS+:NUM_PORTS];
+  assign lane_error_grant     = lane_error_request;
+  assign response_error_grant = response_error_request;
+  assign data_error_grant     = data_error_request;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      error_q <= '0;
+      error_q      <= '0;
+      unexpected_q <= '0;
     end else begin
-      error_q       <= error_record[error_index];
-      error_q.valid <= error_valid;
+      error_q       <= error_first;
+      error_q.valid <= |error_request;
+      unexpected_q  <= error_request;
     end
   end
 
   assign in_rg_err[0] = error_q;
   assign in_rg_err[1] = poison_event_q;
+  assign in_rg_unexpected_q = unexpected_q;
 
 endmodule

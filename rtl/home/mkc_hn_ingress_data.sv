@@ -33,6 +33,11 @@ module mkc_hn_ingress_data
   input  logic [FLAT_W-1:0]     lookup_index [NUM_PORTS],
   input  mkc_hn_in_status_t     status [NUM_TRACKERS],
   input  mkc_hn_snoop_expect_t  sn_in_expect_q [NUM_TRACKERS],
+  input  mkc_hn_presence_t      sn_in_drop_q [NUM_TRACKERS],
+
+  // DROPPED SNOOP DATA
+  output logic [NUM_CPU_PORTS-1:0] in_sn_dropped,          // last flit of the line dropped
+  output mkc_hn_tracker_t       in_sn_dropped_id [NUM_CPU_PORTS],
 
   // DATA BUFFER
   output mkc_hn_dbuf_write_t    in_dt_write,
@@ -118,6 +123,7 @@ module mkc_hn_ingress_data
   logic [FLAT_W-1:0]    done_flat_q [NUM_PORTS];
   logic [SETTLE_W-1:0]  settle_q [NUM_PORTS];
   logic [NUM_PORTS-1:0] ready;
+  logic [NUM_PORTS-1:0] drop;            // snoop data of a response that counts as without data
   logic [NUM_PORTS-1:0] bad;
   logic [FLAT_W-1:0]    target_flat [NUM_PORTS];
   mkc_hn_tracker_t      target_id [NUM_PORTS];
@@ -167,8 +173,11 @@ module mkc_hn_ingress_data
                    (hit.tag == head[p].id[TAG_W-1:0]);
 
     if (p == IO) begin : g_io
-      assign wanted = ~head[p].snoop & owned & hit.data_expected;
+      assign wanted  = ~head[p].snoop & owned & hit.data_expected;
+      assign drop[p] = 1'b0;
     end else begin : g_cpu
+      assign drop[p] = head_valid_q[p] & ~flush[p] & head[p].snoop & target_known[p] &
+                       sn_in_drop_q[target_flat[p]][p];
       assign wanted = head[p].snoop ?
                       (sn_in_expect_q[target_flat[p]].valid &
                        (sn_in_expect_q[target_flat[p]].port == number_of(
@@ -181,7 +190,8 @@ module mkc_hn_ingress_data
                                         response_empty[p]);
     assign ready[p] = head_valid_q[p] & ~flush[p] & sequence_ok & target_known[p] & wanted &
                       ~stale;
-    assign bad[p]   = head_valid_q[p] & ~flush[p] & ~ready[p] & (~head[p].snoop | settled);
+    assign bad[p]   = head_valid_q[p] & ~flush[p] & ~ready[p] & ~drop[p] &
+                      (~head[p].snoop | settled);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -257,7 +267,7 @@ module mkc_hn_ingress_data
     logic here;
 
     assign here    = written & pick_grant[p];
-    assign take[p] = here | (error_request[p] & error_grant[p]);
+    assign take[p] = here | drop[p] | (error_request[p] & error_grant[p]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -283,6 +293,12 @@ module mkc_hn_ingress_data
         end
       end
     end
+  end
+
+  // DROPPED SNOOP DATA
+  for (genvar p = 0; p < NUM_CPU_PORTS; p++) begin : g_dropped
+    assign in_sn_dropped[p]    = drop[p] & head[p].last;
+    assign in_sn_dropped_id[p] = target_id[p];
   end
 
   // POISON EVENTS

@@ -12,7 +12,8 @@ module mkc_hn_regs
   parameter int unsigned SF_SETS           = 1024,
   parameter int unsigned SF_WAYS           = 8,
   parameter int unsigned NUM_SLICES        = 8,
-  localparam int unsigned NUM_TRACKERS     = HOME_TRACKERS + IO_WRITE_TRACKERS + EVICT_TRACKERS
+  localparam int unsigned NUM_TRACKERS     = HOME_TRACKERS + IO_WRITE_TRACKERS + EVICT_TRACKERS,
+  localparam int unsigned IN_CHANNELS      = 3 * NUM_CPU_PORTS + 4  // ingress lanes, responses, data
 ) (
   input  logic                  clk,
   input  logic                  rst_n,
@@ -41,6 +42,7 @@ module mkc_hn_regs
 
   // ERROR EVENTS
   input  mkc_hn_err_event_t     in_rg_err [IN_ERR_PORTS],
+  input  logic [IN_CHANNELS-1:0] in_rg_unexpected_q,          // every channel behind in_rg_err[0]
   input  mkc_hn_err_event_t     pl_rg_err [PL_ERR_PORTS],
   input  mkc_hn_err_event_t     tk_rg_err [TK_ERR_PORTS],
   input  mkc_hn_err_event_t     sn_rg_err [SN_ERR_PORTS],
@@ -52,7 +54,7 @@ module mkc_hn_regs
 
   localparam int unsigned SOURCES = IN_ERR_PORTS + PL_ERR_PORTS + TK_ERR_PORTS + SN_ERR_PORTS +
                                     DT_ERR_PORTS + MEM_ERR_PORTS;
-  localparam int unsigned SOURCE_COUNT_W = $clog2(SOURCES + 1);
+  localparam int unsigned SOURCE_COUNT_W = $clog2(SOURCES + IN_CHANNELS);
   localparam int unsigned TYPE_W = $clog2(NUM_ERR_TYPES);
   localparam int unsigned RECORD_W = $bits(mkc_hn_err_record_t);
   localparam int unsigned LOG_LEVEL_W = $clog2(LOG_DEPTH + 1);
@@ -188,6 +190,18 @@ module mkc_hn_regs
   logic [NUM_ERR_TYPES-1:0]  type_seen;
   mkc_hn_err_record_t        type_first [NUM_ERR_TYPES];
   logic [NUM_ERR_TYPES-1:0]  type_from_tracker;
+  logic [SOURCE_COUNT_W-1:0] source_events [SOURCES];
+
+  // The first ingress source stands for every unexpected message of its cycle.
+  always_comb begin
+    for (int unsigned s = 0; s < SOURCES; s++) begin
+      source_events[s] = SOURCE_COUNT_W'(1);
+    end
+    source_events[0] = '0;
+    for (int unsigned c = 0; c < IN_CHANNELS; c++) begin
+      source_events[0] = source_events[0] + SOURCE_COUNT_W'(in_rg_unexpected_q[c]);
+    end
+  end
 
   always_comb begin
     for (int unsigned k = 0; k < NUM_ERR_TYPES; k++) begin
@@ -197,7 +211,7 @@ module mkc_hn_regs
       type_from_tracker[k] = 1'b0;
       for (int unsigned s = 0; s < SOURCES; s++) begin
         if (source[s].valid && (int'(source[s].kind) == k)) begin
-          type_count[k] = type_count[k] + 1'b1;
+          type_count[k] = type_count[k] + source_events[s];
           if (!type_seen[k]) begin
             type_first[k]        = {source[s].kind, source[s].port, source[s][RECORD_TAIL_W-1:0]};
             type_from_tracker[k] = source[s].from_tracker;

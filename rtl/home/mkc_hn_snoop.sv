@@ -19,6 +19,9 @@ module mkc_hn_snoop
   // INGRESS
   input  mkc_hn_snoop_response_t   in_sn_response [NUM_CPU_PORTS],
   output mkc_hn_snoop_expect_t     sn_in_expect_q [NUM_TRACKERS],
+  output mkc_hn_presence_t         sn_in_drop_q [NUM_TRACKERS],      // agents whose data is dropped
+  input  logic [NUM_CPU_PORTS-1:0] in_sn_dropped,                    // last dropped flit taken
+  input  mkc_hn_tracker_t          in_sn_dropped_id [NUM_CPU_PORTS],
 
   // DATA BUFFER
   input  mkc_hn_dbuf_written_t     dt_all_written,
@@ -137,6 +140,7 @@ module mkc_hn_snoop
   logic [NUM_TRACKERS-1:0] exclusive_q;
   mkc_chi_rxreq_e          kind_q [NUM_TRACKERS];
   mkc_hn_snoop_expect_t    expect_q [NUM_TRACKERS];
+  mkc_hn_presence_t        drop_q [NUM_TRACKERS];
 
   // RESPONSES
   // Each port's response is checked against the tracker it names, then applied below.
@@ -169,7 +173,7 @@ module mkc_hn_snoop
       for (int unsigned t = 0; t < NUM_TRACKERS; t++) begin
         if (response_flat[p] == mkc_hn_flat_t'(t)) begin
           named_active    = active_q[t];
-          named_waiting   = pending_q[t][p] &
+          named_waiting   = pending_q[t][p] & ~drop_q[t][p] &
                             ~(expect_q[t].valid & (expect_q[t].port == mkc_hn_port_t'(p)));
           named_exclusive = exclusive_q[t];
           named_kind      = kind_q[t];
@@ -203,6 +207,17 @@ module mkc_hn_snoop
     end
   end
 
+  // DROPPED DATA
+  // Data announced by an agent that is not the unique owner is dropped by the ingress, and
+  // its pending bit stays set until the last flit is in.
+  mkc_hn_flat_t dropped_flat[NUM_CPU_PORTS];
+
+  for (genvar p = 0; p < NUM_CPU_PORTS; p++) begin : g_dropped
+    assign dropped_flat[p] = mkc_hn_flat_t'(mkc_hn_flat(
+        in_sn_dropped_id[p], HOME_TRACKERS, IO_WRITE_TRACKERS
+    ));
+  end
+
   // TRACKER UPDATE
   mkc_hn_flat_t            issue_flat;
   mkc_hn_flat_t            written_flat;
@@ -223,12 +238,14 @@ module mkc_hn_snoop
     logic                 issue_hit;
     logic                 written_hit;
     logic                 response_hit;
+    logic                 dropped_hit;
     logic                 update;
     logic                 active_d;
     mkc_hn_presence_t     pending_d;
     mkc_hn_presence_t     kept_d;
     logic                 dirty_d;
     mkc_hn_snoop_expect_t expect_d;
+    mkc_hn_presence_t     drop_d;
 
     assign issue_hit   = pl_sn_snoop.valid & (issue_flat == mkc_hn_flat_t'(t));
     assign written_hit = written_snoop & (written_flat == mkc_hn_flat_t'(t)) & expect_q[t].valid;
@@ -239,7 +256,9 @@ module mkc_hn_snoop
       kept_d    = kept_q[t];
       dirty_d   = dirty_q[t];
       expect_d  = expect_q[t];
+      drop_d    = drop_q[t];
       response_hit = 1'b0;
+      dropped_hit  = 1'b0;
 
       for (int unsigned p = 0; p < NUM_CPU_PORTS; p++) begin
         if (response_ok[p] && response_flat[p] == mkc_hn_flat_t'(t)) begin
@@ -247,9 +266,16 @@ module mkc_hn_snoop
           kept_d[p]    = response_kept[p];
           if (response_owner_data[p]) begin
             expect_d = '{valid: 1'b1, port: mkc_hn_port_t'(p)};
+          end else if (response_data_error[p]) begin
+            drop_d[p] = 1'b1;
           end else begin
             pending_d[p] = 1'b0;
           end
+        end
+        if (in_sn_dropped[p] && dropped_flat[p] == mkc_hn_flat_t'(t) && drop_q[t][p]) begin
+          dropped_hit  = 1'b1;
+          pending_d[p] = 1'b0;
+          drop_d[p]    = 1'b0;
         end
       end
 
@@ -268,7 +294,7 @@ module mkc_hn_snoop
       end
     end
 
-    assign update = response_hit | written_hit | done_grant[t];
+    assign update = response_hit | dropped_hit | written_hit | done_grant[t];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -279,6 +305,7 @@ module mkc_hn_snoop
         exclusive_q[t] <= 1'b0;
         kind_q[t]      <= CHI_SNP_SHARED;
         expect_q[t]    <= '0;
+        drop_q[t]      <= '0;
       end else if (issue_hit) begin
         active_q[t]    <= 1'b1;
         pending_q[t]   <= pl_sn_snoop.targets & PORT_MASK;
@@ -287,17 +314,20 @@ module mkc_hn_snoop
         exclusive_q[t] <= pl_sn_snoop.exclusive;
         kind_q[t]      <= pl_sn_snoop.kind;
         expect_q[t]    <= '0;
+        drop_q[t]      <= '0;
       end else if (update) begin
         active_q[t]  <= active_d;
         pending_q[t] <= pending_d;
         kept_q[t]    <= kept_d;
         dirty_q[t]   <= dirty_d;
         expect_q[t]  <= expect_d;
+        drop_q[t]    <= drop_d;
       end
     end
 
     assign done_ready[t]      = active_q[t] & ~(|pending_q[t]);
     assign sn_in_expect_q[t]  = expect_q[t];
+    assign sn_in_drop_q[t]    = drop_q[t];
     assign sn_tk_pending_q[t] = pending_q[t];
   end
 

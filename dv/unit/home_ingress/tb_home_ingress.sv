@@ -27,6 +27,7 @@ module tb_home_ingress
   localparam int POISON_W = DATA_WIDTH / 64;
   localparam int BEATS = LINE_BITS / DATA_WIDTH;
   localparam int CREDITS = 8;
+  localparam int CHANNELS = LANES + 2 * NP;  // error channels: lanes, responses, data
   localparam int TAGS_PER_PORT = 5;  // outstanding per lane
   localparam int WRITE_TAGS_USED = (IO_WRITE_TAGS < 12) ? IO_WRITE_TAGS : 12;
 
@@ -72,6 +73,9 @@ module tb_home_ingress
   logic [NT-1:0]         tk_in_ack_expected_q;
   mkc_hn_snoop_response_t in_sn_response [C];
   mkc_hn_snoop_expect_t  sn_in_expect_q [NT];
+  mkc_hn_presence_t      sn_in_drop_q [NT];
+  logic [C-1:0]          in_sn_dropped;
+  mkc_hn_tracker_t       in_sn_dropped_id [C];
   mkc_hn_dbuf_write_t    in_dt_write;
   logic [DATA_WIDTH-1:0] in_dt_write_data;
   logic [STRB_W-1:0]     in_dt_write_mask;
@@ -82,6 +86,7 @@ module tb_home_ingress
   logic [NP-1:0]         in_eg_credit_grant_q;
   logic [NP-1:0]         eg_in_credit_grant_taken;
   mkc_hn_err_event_t     in_rg_err [IN_ERR_PORTS];
+  logic [CHANNELS-1:0]   in_rg_unexpected_q;
 
   mkc_hn_ingress #(
     .DATA_WIDTH        (DATA_WIDTH),
@@ -133,6 +138,9 @@ module tb_home_ingress
     .tk_in_ack_expected_q     (tk_in_ack_expected_q),
     .in_sn_response           (in_sn_response),
     .sn_in_expect_q           (sn_in_expect_q),
+    .sn_in_drop_q             (sn_in_drop_q),
+    .in_sn_dropped            (in_sn_dropped),
+    .in_sn_dropped_id         (in_sn_dropped_id),
     .in_dt_write              (in_dt_write),
     .in_dt_write_data         (in_dt_write_data),
     .in_dt_write_mask         (in_dt_write_mask),
@@ -142,7 +150,8 @@ module tb_home_ingress
     .eg_in_retry_taken        (eg_in_retry_taken),
     .in_eg_credit_grant_q     (in_eg_credit_grant_q),
     .eg_in_credit_grant_taken (eg_in_credit_grant_taken),
-    .in_rg_err                (in_rg_err)
+    .in_rg_err                (in_rg_err),
+    .in_rg_unexpected_q       (in_rg_unexpected_q)
   );
 
   initial clk = 1'b0;
@@ -192,6 +201,7 @@ module tb_home_ingress
     logic [POISON_W-1:0] poison;
     bit snoop;
     int tracker;  // snoop data only
+    bit dropped;  // snoop data of a response that counts as without data
   } flit_t;
 
   typedef struct {
@@ -559,6 +569,7 @@ module tb_home_ingress
             f.data[31:0] = {8'(t), 8'(trk[t].tag), 8'(b), 8'hA5};
             f.poison = chance(10) ? POISON_W'($urandom) : '0;
             f.snoop  = 1'b0;
+            f.dropped = 1'b0;
             f.tracker = t;
             flit_queue[trk[t].port].push_back(f);
           end
@@ -627,6 +638,10 @@ module tb_home_ingress
   write_t      write_expect [NP][$];
   write_t      snoop_expect [NP][$];     // snoop data sent, in port order
   bit          snoop_busy [NT];          // a snoop line is expected for the tracker
+  bit          drop_busy [NT];           // the line is dropped
+  int          drop_expect [C][$];       // trackers of the dropped lines sent, in port order
+  int          drop_clear [C][$];        // lines ended this cycle, cleared after the edge
+  int unsigned drops_seen;
   int unsigned snoop_clear_at [NT];
   bit          line_poison [NP];
   int          poison_expected;
@@ -670,6 +685,8 @@ module tb_home_ingress
       refusals[p].delete();
       write_expect[p].delete();
       snoop_expect[p].delete();
+      if (p < C) drop_expect[p].delete();
+      if (p < C) drop_clear[p].delete();
       grant_count[p] = 0;
       rsp_credits[p] = 0;
       dat_credits[p] = 0;
@@ -691,6 +708,11 @@ module tb_home_ingress
       answered[t] = 1'b0;
       data_expected[t] = 1'b0;
       ack_expected[t] = 1'b0;
+      if (drop_busy[t]) begin
+        drop_busy[t]    = 1'b0;
+        snoop_busy[t]   = 1'b0;
+        sn_in_drop_q[t] = '0;
+      end
     end
     pool_reset();
   endtask
@@ -901,9 +923,16 @@ module tb_home_ingress
         int t;
         t = $urandom_range(HT + WT - 1);
         if (!snoop_busy[t] && (trk[t].phase == 4 || trk[t].phase == 5)) begin
+          bit dropped;
+          dropped = chance(25);
           snoop_busy[t] = 1'b1;
-          sn_in_expect_q[t].valid = 1'b1;
-          sn_in_expect_q[t].port  = mkc_hn_port_t'(p);
+          if (dropped) begin
+            drop_busy[t]       = 1'b1;
+            sn_in_drop_q[t][p] = 1'b1;
+          end else begin
+            sn_in_expect_q[t].valid = 1'b1;
+            sn_in_expect_q[t].port  = mkc_hn_port_t'(p);
+          end
           if ($test$plusargs("pooltrace")) $display("cyc %0d snoop data of port %0d for %0d", cycle, p, t);
           for (int b = 0; b < BEATS; b++) begin
             flit_t f;
@@ -915,6 +944,7 @@ module tb_home_ingress
             f.poison  = chance(10) ? POISON_W'($urandom) : '0;
             f.snoop   = 1'b1;
             f.tracker = t;
+            f.dropped = dropped;
             flit_queue[p].push_back(f);
           end
         end
@@ -930,7 +960,10 @@ module tb_home_ingress
         f = flit_queue[p].pop_front();
         dat_credits[p]--;
         dat_spent[p]++;
-        if (f.snoop) begin
+        if (f.snoop && f.dropped) begin
+          t = f.tracker;
+          if (f.last) drop_expect[p].push_back(t);
+        end else if (f.snoop) begin
           t = f.tracker;
           snoop_expect[p].push_back('{tracker: t, beat: f.beat, last: f.last, data: f.data,
                                       poison: f.poison});
@@ -1087,6 +1120,21 @@ module tb_home_ingress
       end
     end
 
+    // dropped snoop lines end at their last flit, and the snoop unit then clears its mark
+    for (int p = 0; p < C; p++) begin
+      if (in_sn_dropped[p]) begin
+        int t;
+        t = flat_of(in_sn_dropped_id[p]);
+        if (drop_expect[p].size() == 0 || drop_expect[p][0] != t) begin
+          fail($sformatf("port %0d dropped snoop data for tracker %0d that it did not send", p, t));
+        end else begin
+          void'(drop_expect[p].pop_front());
+          drop_clear[p].push_back(t);
+          drops_seen++;
+        end
+      end
+    end
+
     // snoop data writes go to the tracker's own line, or to the old line of a bridge write
     // the snoop unit drops an expectation only after the line is written
     for (int t = 0; t < NT; t++) begin
@@ -1160,32 +1208,48 @@ module tb_home_ingress
       flits_written++;
     end
 
-    // errors
-    if (in_rg_err[0].valid) begin
-      int p;
-      p = (in_rg_err[0].port == IO_PORT) ? IO : int'(in_rg_err[0].port);
-      if (in_rg_err[0].kind != ERR_PROTOCOL || p >= NP) fail("unexpected error event");
-      else seen_errors[p]++;
-      if (p < NP && in_rg_err[0].line_valid) begin
-        int found;
-        found = -1;
-        foreach (bad_requests[p][i]) begin
-          if (found < 0 && bad_requests[p][i].tag == int'(in_rg_err[0].tag) &&
-              bad_requests[p][i].line == in_rg_err[0].line_addr) begin
-            found = i;
+    // errors: a channel bit for every unexpected message, and the record of the first
+    if (in_rg_err[0].valid != (in_rg_unexpected_q != '0)) begin
+      fail("error record without its channels, or channels without a record");
+    end
+    begin
+      int first;
+      first = -1;
+      for (int c = 0; c < CHANNELS; c++) begin
+        int p;
+        if (!in_rg_unexpected_q[c]) continue;
+        p = (c < LANES) ? ((c >= C) ? IO : c) : (c < LANES + NP) ? c - LANES : c - LANES - NP;
+        seen_errors[p]++;
+        if (seen_errors[p] > expected_errors[p]) begin
+          fail($sformatf("protocol error on port %0d channel %0d that the bench did not inject",
+                         p, c));
+        end
+        if (c < LANES) begin
+          int found;
+          found = -1;
+          foreach (bad_requests[p][i]) begin
+            if (found < 0 && bad_requests[p][i].lane == c) found = i;
+          end
+          if (found < 0) begin
+            fail($sformatf("request error on lane %0d that the bench did not send", c));
+          end else begin
+            if (first < 0 && (!in_rg_err[0].line_valid ||
+                              bad_requests[p][found].tag != int'(in_rg_err[0].tag) ||
+                              bad_requests[p][found].line != in_rg_err[0].line_addr)) begin
+              fail($sformatf("request error record on lane %0d names tag %0d line 0x%0h", c,
+                             in_rg_err[0].tag, in_rg_err[0].line_addr));
+            end
+            bad_logged[c]++;
+            bad_requests[p].delete(found);
           end
         end
-        if (found < 0) fail($sformatf("request error on port %0d tag %0d that the bench did not send",
-                                      p, in_rg_err[0].tag));
-        else begin
-          bad_logged[bad_requests[p][found].lane]++;
-          bad_requests[p].delete(found);
+        if (first < 0) begin
+          first = c;
+          if (in_rg_err[0].kind != ERR_PROTOCOL ||
+              ((in_rg_err[0].port == IO_PORT) ? IO : int'(in_rg_err[0].port)) != p) begin
+            fail($sformatf("error record %p is not that of channel %0d", in_rg_err[0], c));
+          end
         end
-      end
-      if (p < NP && seen_errors[p] > expected_errors[p]) begin
-        fail($sformatf("protocol error on port %0d that the bench did not inject (tag %0d/%0d id %0d/%0d)",
-                       p, in_rg_err[0].tag_valid, in_rg_err[0].tag, in_rg_err[0].id_valid,
-                       in_rg_err[0].id));
       end
     end
     if (in_rg_err[1].valid) begin
@@ -1255,6 +1319,17 @@ module tb_home_ingress
   int unsigned init_at;
 
   task automatic tick();
+    // the snoop unit clears a drop mark at the edge that takes the last flit
+    for (int p = 0; p < C; p++) begin
+      while (drop_clear[p].size() != 0) begin
+        int t;
+        t = drop_clear[p].pop_front();
+        drop_busy[t]       = 1'b0;
+        snoop_busy[t]      = 1'b0;
+        sn_in_drop_q[t][p] = 1'b0;
+      end
+    end
+
     // bench inputs for this cycle
     pl_in_ready_q = (rst_n && pl_in_init_done_q) ? chance(ready_percent) : 1'b0;
     dt_in_write_ready = chance(80);
@@ -1344,9 +1419,12 @@ module tb_home_ingress
     tk_in_link_clean = 1'b1;
     for (int t = 0; t < NT; t++) begin
       sn_in_expect_q[t] = '0;
+      sn_in_drop_q[t]   = '0;
       snoop_busy[t]     = 1'b0;
+      drop_busy[t]      = 1'b0;
       snoop_clear_at[t] = 0;
     end
+    drops_seen = 0;
     drive_idle();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -1468,8 +1546,14 @@ module tb_home_ingress
       end
     end
     if (snoop_written == 0) fail("no snoop data written");
-    $display("RESULT accepted %0d resent %0d retries %0d acknowledges %0d flits %0d snoop flits %0d",
-             accepted, resent, retries, acks_applied, flits_written, snoop_written);
+    if (drops_seen == 0) fail("no snoop data dropped");
+    for (int p = 0; p < C; p++) begin
+      if (drop_expect[p].size() != 0) begin
+        fail($sformatf("port %0d: %0d dropped snoop lines never ended", p, drop_expect[p].size()));
+      end
+    end
+    $display("RESULT accepted %0d resent %0d retries %0d acknowledges %0d flits %0d snoop flits %0d dropped lines %0d",
+             accepted, resent, retries, acks_applied, flits_written, snoop_written, drops_seen);
     $display("RESULT link resets %0d main resets %0d poison events %0d", link_resets, main_resets,
              poison_seen);
     $display("RESULT I/O reads accepted %0d refused %0d resent %0d, writes accepted %0d refused %0d resent %0d, grants %0d, tags reused %0d, undefined opcodes %0d/%0d logged %0d/%0d",

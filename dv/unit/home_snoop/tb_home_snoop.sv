@@ -27,6 +27,9 @@ module tb_home_snoop
   logic                   sn_pl_ready_q;
   mkc_hn_snoop_response_t in_sn_response [NP];
   mkc_hn_snoop_expect_t   sn_in_expect_q [NT];
+  mkc_hn_presence_t       sn_in_drop_q [NT];
+  logic [NP-1:0]          in_sn_dropped;
+  mkc_hn_tracker_t        in_sn_dropped_id [NP];
   mkc_hn_dbuf_written_t   dt_all_written;
   mkc_hn_snoop_done_t     sn_tk_done;
   mkc_hn_presence_t       sn_tk_pending_q [NT];
@@ -46,6 +49,9 @@ module tb_home_snoop
     .sn_pl_ready_q     (sn_pl_ready_q),
     .in_sn_response    (in_sn_response),
     .sn_in_expect_q    (sn_in_expect_q),
+    .sn_in_drop_q      (sn_in_drop_q),
+    .in_sn_dropped     (in_sn_dropped),
+    .in_sn_dropped_id  (in_sn_dropped_id),
     .dt_all_written    (dt_all_written),
     .sn_tk_done        (sn_tk_done),
     .sn_tk_pending_q   (sn_tk_pending_q),
@@ -65,6 +71,7 @@ module tb_home_snoop
     bit             exclusive;
     bit [7:0]       waiting;     // response missing
     int             data_port;   // -1 when no snoop data is expected
+    bit [7:0]       dropping;    // data announced by a non-owner, dropped by the ingress
     bit [7:0]       kept;
     bit             dirty;
     int             ready_cycle; // every response and its data in, -1 before
@@ -87,12 +94,14 @@ module tb_home_snoop
   message_t   queue [NP][$];
   event_t     responses [$];
   event_t     data_writes [$];
+  event_t     drops [$];
   bit [NP-1:0] err_expected;
   int         cycle;
   int         errors;
   int         issued;
   int         done_seen;
   int         data_seen;
+  int         drops_seen;
   int         protocol_expected;
   int         resets;
   bit         issue_on;
@@ -135,13 +144,14 @@ module tb_home_snoop
     for (int p = 0; p < NP; p++) queue[p].delete();
     responses.delete();
     data_writes.delete();
+    drops.delete();
     err_expected = '0;
   endfunction
 
   function automatic bit [7:0] pending_of(int t);
     bit [7:0] pending = model[t].waiting;
     if (model[t].data_port >= 0) pending[model[t].data_port] = 1'b1;
-    return pending;
+    return pending | model[t].dropping;
   endfunction
 
   // DRIVE
@@ -151,7 +161,11 @@ module tb_home_snoop
     pl_sn_snoop       = '0;
     eg_sn_snoop_taken = '0;
     dt_all_written    = '0;
-    for (int p = 0; p < NP; p++) in_sn_response[p] = '0;
+    in_sn_dropped     = '0;
+    for (int p = 0; p < NP; p++) begin
+      in_sn_response[p]   = '0;
+      in_sn_dropped_id[p] = '0;
+    end
 
     // snoop request from the pipeline
     if (issue_on && sn_pl_ready_q && $urandom_range(99) < 40) begin
@@ -214,6 +228,27 @@ module tb_home_snoop
         id = mkc_hn_tracker_t'($urandom);
         if ($urandom_range(1)) id = identity($urandom_range(NT - 1));
         in_sn_response[p] = '{valid: 1'b1, id: id, shared: $urandom_range(1), data: 1'b0};
+      end
+    end
+
+    // last dropped flits from the ingress, and strays naming trackers that drop nothing
+    for (int i = 0; i < drops.size(); ) begin
+      int p = drops[i].port;
+      if (drops[i].due <= cycle && !in_sn_dropped[p]) begin
+        in_sn_dropped[p]    = 1'b1;
+        in_sn_dropped_id[p] = identity(drops[i].tracker);
+        drops.delete(i);
+      end else begin
+        i++;
+      end
+    end
+    for (int p = 0; p < NP; p++) begin
+      if (!in_sn_dropped[p] && $urandom_range(99) < 2) begin
+        int t = $urandom_range(NT - 1);
+        if (!model[t].dropping[p]) begin
+          in_sn_dropped[p]    = 1'b1;
+          in_sn_dropped_id[p] = identity(t);
+        end
       end
     end
 
@@ -311,6 +346,21 @@ module tb_home_snoop
         model[t].data_port = p;
         data_writes.push_back('{due: cycle + 1 + $urandom_range(6), tracker: t, port: p, row: 0});
       end
+      if (response.data && !model[t].exclusive) begin
+        model[t].dropping[p] = 1'b1;
+        drops.push_back('{due: cycle + 1 + $urandom_range(8), tracker: t, port: p, row: 0});
+      end
+    end
+
+    // last dropped flits end the wait for the agent, strays change nothing
+    for (int p = 0; p < NP; p++) begin
+      if (in_sn_dropped[p]) begin
+        int t = flat_of(in_sn_dropped_id[p]);
+        if (t >= 0 && model[t].dropping[p]) begin
+          model[t].dropping[p] = 1'b0;
+          drops_seen++;
+        end
+      end
     end
 
     // snoop data written
@@ -330,6 +380,7 @@ module tb_home_snoop
           exclusive: pl_sn_snoop.exclusive,
           waiting: 8'(pl_sn_snoop.targets),
           data_port: -1,
+          dropping: '0,
           kept: '0,
           dirty: 1'b0,
           ready_cycle: -1
@@ -389,6 +440,10 @@ module tb_home_snoop
         fail($sformatf("tracker %0d expect %p, model port %0d", t, sn_in_expect_q[t],
                        model[t].data_port));
       end
+      if (sn_in_drop_q[t] != mkc_hn_presence_t'(model[t].dropping)) begin
+        fail($sformatf("tracker %0d drops data of %0h, expected %0h", t, sn_in_drop_q[t],
+                       model[t].dropping));
+      end
     end
     for (int e = 0; e < SN_ERR_PORTS; e++) begin
       bit expected = (e < NP) && err_due[e];
@@ -410,7 +465,7 @@ module tb_home_snoop
     repeat (cycles) @(posedge clk);
     @(negedge clk);
     for (int t = 0; t < NT; t++) begin
-      if (sn_tk_pending_q[t] != '0 || sn_in_expect_q[t].valid) begin
+      if (sn_tk_pending_q[t] != '0 || sn_in_expect_q[t].valid || sn_in_drop_q[t] != '0) begin
         fail($sformatf("tracker %0d not cleared by reset", t));
       end
     end
@@ -428,7 +483,11 @@ module tb_home_snoop
     pl_sn_snoop = '0;
     eg_sn_snoop_taken = '0;
     dt_all_written = '0;
-    for (int p = 0; p < NP; p++) in_sn_response[p] = '0;
+    in_sn_dropped = '0;
+    for (int p = 0; p < NP; p++) begin
+      in_sn_response[p]   = '0;
+      in_sn_dropped_id[p] = '0;
+    end
     cycle = 0;
     errors = 0;
     issue_on = 1'b1;
@@ -456,9 +515,9 @@ module tb_home_snoop
     for (int t = 0; t < NT; t++) begin
       if (model[t].active) fail($sformatf("tracker %0d still open at the end", t));
     end
-    $display("RESULT snoops %0d, done %0d, snoop data lines %0d, protocol errors %0d, resets %0d",
-             issued, done_seen, data_seen, protocol_expected, resets);
-    if (issued < 1000 || data_seen < 100 || protocol_expected < 20) begin
+    $display("RESULT snoops %0d, done %0d, snoop data lines %0d, dropped lines %0d, protocol errors %0d, resets %0d",
+             issued, done_seen, data_seen, drops_seen, protocol_expected, resets);
+    if (issued < 1000 || data_seen < 100 || drops_seen < 20 || protocol_expected < 20) begin
       fail("too little traffic to judge");
     end
     if (errors == 0) $display("TEST PASSED");
