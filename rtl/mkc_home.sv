@@ -141,6 +141,7 @@ module mkc_home
   mkc_hn_request_t          in_pl_request_q;
   mkc_hn_ack_t              in_tk_ack;
   logic                     in_tk_link_abort;
+  logic                     in_all_link_down;
   mkc_hn_snoop_response_t   in_sn_response [NUM_CPU_PORTS];
   logic [NUM_CPU_PORTS-1:0] in_sn_dropped;
   mkc_hn_tracker_t          in_sn_dropped_id [NUM_CPU_PORTS];
@@ -266,6 +267,7 @@ module mkc_home
     .tk_all_free              (tk_all_free),
     .in_tk_ack                (in_tk_ack),
     .in_tk_link_abort         (in_tk_link_abort),
+    .in_all_link_down         (in_all_link_down),
     .tk_in_link_clean         (tk_in_link_clean),
     .tk_in_answered_q         (tk_in_answered_q),
     .tk_in_data_expected_q    (tk_in_data_expected_q),
@@ -302,6 +304,7 @@ module mkc_home
     .in_pl_request_q        (in_pl_request_q),
     .pl_in_ready_q          (pl_in_ready_q),
     .pl_in_init_done_q      (pl_in_init_done_q),
+    .in_all_link_down       (in_all_link_down),
     .pl_tk_alloc            (pl_tk_alloc),
     .pl_tk_load             (pl_tk_load),
     .tk_pl_sf_write_q       (tk_pl_sf_write_q),
@@ -331,6 +334,7 @@ module mkc_home
     .pl_all_line_q          (pl_all_line_q),
     .in_tk_ack              (in_tk_ack),
     .in_tk_link_abort       (in_tk_link_abort),
+    .in_all_link_down       (in_all_link_down),
     .tk_in_link_clean       (tk_in_link_clean),
     .tk_in_answered_q       (tk_in_answered_q),
     .tk_in_data_expected_q  (tk_in_data_expected_q),
@@ -477,6 +481,7 @@ module mkc_home
     .clk                      (clk),
     .rst_n                    (rst_n),
     .io_link_rst_n            (io_link_rst_n),
+    .in_all_link_down         (in_all_link_down),
     .slice_id                 (slice_id),
     .io_txreq_valid           (io_txreq_valid),
     .io_txreq                 (io_txreq),
