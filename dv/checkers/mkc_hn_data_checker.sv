@@ -64,14 +64,27 @@ module mkc_hn_data_checker
   assert property (p_write_ready)
   else $error("data buffer: ingress write ready while no R beat has the port, or the reverse");
 
+  // A link reset may withdraw a waiting bridge write, whose transaction it abandons. The
+  // ingress checker ties the withdrawal to the link reset.
   property p_write_hold;
     @(posedge clk) disable iff (!rst_n)
-    in_dt_write.valid && !dt_in_write_ready |=> in_dt_write.valid && $stable(
+    in_dt_write.valid && !dt_in_write_ready && in_dt_write.source != DATA_SRC_IO_WRITE |=>
+        in_dt_write.valid && $stable(
         in_dt_write
     );
   endproperty
   assert property (p_write_hold)
   else $error("data buffer: ingress write changed before it was taken");
+
+  property p_io_write_hold;
+    @(posedge clk) disable iff (!rst_n)
+    in_dt_write.valid && !dt_in_write_ready && in_dt_write.source == DATA_SRC_IO_WRITE |=>
+        $stable(
+        in_dt_write
+    ) || !in_dt_write.valid || in_dt_write.source != DATA_SRC_IO_WRITE;
+  endproperty
+  assert property (p_io_write_hold)
+  else $error("data buffer: bridge write replaced by another bridge write before it was taken");
 
   property p_written;
     @(posedge clk) disable iff (!rst_n)

@@ -27,6 +27,9 @@ module mkc_hn_ingress_checker
   input logic [NUM_PORTS-1:0]     eg_in_retry_taken,
   input logic [NUM_PORTS-1:0]     in_eg_credit_grant_q,
   input logic [NUM_PORTS-1:0]     eg_in_credit_grant_taken,
+  input logic                     link_up,
+  input mkc_hn_dbuf_write_t       in_dt_write,
+  input logic                     dt_in_write_ready,
   input mkc_hn_err_event_t        in_rg_err [IN_ERR_PORTS],
   input logic [ERR_SOURCES-1:0]   in_rg_unexpected_q
 );
@@ -118,6 +121,15 @@ module mkc_hn_ingress_checker
                    (in_pl_request_q.port == ((int'(in_pl_request_q.id.index) == IO) ? IO_PORT :
                                              mkc_hn_port_t'(in_pl_request_q.id.index))));
 
+  // DATA BUFFER WRITE
+  // A waiting bridge write leaves without being written only when the link reset flushes the
+  // I/O port.
+  a_io_write_withdrawn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_dt_write.valid && !dt_in_write_ready &&
+                   in_dt_write.source == DATA_SRC_IO_WRITE |=>
+                   (in_dt_write.valid && $stable(in_dt_write)) || !link_up);
+
   // UNEXPECTED MESSAGES
   a_unexpected_record :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -181,6 +193,9 @@ bind mkc_hn_ingress mkc_hn_ingress_checker #(
   .eg_in_retry_taken        (eg_in_retry_taken),
   .in_eg_credit_grant_q     (in_eg_credit_grant_q),
   .eg_in_credit_grant_taken (eg_in_credit_grant_taken),
+  .link_up                  (link_up),
+  .in_dt_write              (in_dt_write),
+  .dt_in_write_ready        (dt_in_write_ready),
   .in_rg_err                (in_rg_err),
   .in_rg_unexpected_q       (in_rg_unexpected_q)
 );
