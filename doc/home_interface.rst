@@ -1332,10 +1332,14 @@ cycle 1 after the link reset at the earliest and cycle 16 at the latest.
 
 Snoops are sent from the lookup, so a write that holds its line has already
 queued every snoop it needs, and each of them goes out even during the link
-reset. A write that has snooped keeps going because a snoop may have moved the only
-dirty copy of the line into its old line, and dropping it would lose that
-data. A link reset that begins while the port still rolls back an earlier one
-adds nothing, because every bridge transaction is already being abandoned.
+reset. A request whose lookup is made before the first cycle of the link
+reset, or in it, is taken into the stock like any other, and the snoops and
+the memory read that its lookup decided still reach their ports, no later than
+cycle 16 after the link reset begins. A write that has snooped keeps going
+because a snoop may have moved the only dirty copy of the line into its old
+line, and dropping it would lose that data. A link reset that begins while
+the port still rolls back an earlier one adds nothing, because every bridge
+transaction is already being abandoned.
 
 Errors
 ======
