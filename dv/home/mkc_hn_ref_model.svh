@@ -56,6 +56,7 @@ localparam int MKC_HN_REF_MAX_AGENTS = 8;
 localparam int MKC_HN_REF_IO_PORT = 8;  // port number of the I/O port in log records
 localparam int MKC_HN_REF_MEM_PORT = 9;
 localparam int MKC_HN_REF_EVENT_TYPES = 12;
+localparam int MKC_HN_REF_LATE_LOOKUP = 16;  // last cycle after a link reset for the snoops and read of an earlier lookup
 
 typedef logic [LINE_BITS-1:0] mkc_hn_ref_data_t;
 typedef logic [LINE_BYTES-1:0] mkc_hn_ref_mask_t;
@@ -174,6 +175,8 @@ class mkc_hn_ref_txn;
   bit               acked;
   bit               finished;
   bit               abandoned;
+  bit               late;  // abandoned unseen, its lookup's snoops and read may still come
+  longint           late_until = -1;
   mkc_hn_ref_run    run;
   // plan, decided from the line's entry when the transaction leads the line
   mkc_hn_ref_flow_e flow;
@@ -289,6 +292,8 @@ class mkc_hn_ref_model;
   string              first_error = "";
   longint             cycle;
   bit                 link_reset;  // waiting for the I/O port's first credit after a link reset
+  longint             link_reset_cycle;
+  mkc_hn_ref_txn      late[$];  // bridge requests unseen at the link reset, lookup unknown
 
   mkc_hn_ref_line     lines[longint];
   mkc_hn_ref_run      id_runs[int];
@@ -503,7 +508,7 @@ class mkc_hn_ref_model;
     foreach (entry.waiting[index]) begin
       mkc_hn_ref_txn txn = entry.waiting[index];
       if (!tag_clear(txn)) continue;
-      if (txn.abandoned) continue;
+      if (txn.abandoned && !(txn.late && cycle <= txn.late_until)) continue;
       plan(txn);
       txn.run = run;
       run.candidates.push_back(txn);
@@ -534,6 +539,7 @@ class mkc_hn_ref_model;
       if (reasons[index] != "") release_candidate(run.candidates[index]);
     end
     run.candidates = kept;
+    if (kept.size() == 1 && kept[0].late) run.abandoned = 1;
   endfunction
 
   // A message naming a request fixes the run to that request.
@@ -664,6 +670,7 @@ class mkc_hn_ref_model;
       done = responses_in(run) && (!run.read_issued || run.read_done) &&
           (!run.write_issued || run.b_done);
       if (txn.is_io_write() && !run.acked && run.data_valid && !run.write_issued) done = 0;
+      if (txn.late && run.snooped != txn.targets) done = 0;
       if (done) finish(run, 1);
       return;
     end
@@ -696,6 +703,7 @@ class mkc_hn_ref_model;
            && live[0].ended + settings.free_lag < cycle) begin
       void'(live.pop_front());
     end
+    if (late.size() > 0 && cycle > late[0].late_until) settle_late();
   endfunction
 
   function void clear();
@@ -708,6 +716,7 @@ class mkc_hn_ref_model;
     for (int port = 0; port <= MKC_HN_REF_MAX_AGENTS; port++) ports[port] = new();
     coherence.reset();
     link_reset = 0;
+    late.delete();
   endfunction
 
   // The memory keeps its contents across a reset of the home, except the bytes of
@@ -1061,6 +1070,9 @@ class mkc_hn_ref_model;
       else if (!txn.targets[port]) reasons.push_back("snoop to an agent the flow does not snoop");
       else if (txn.snoop_kind != kind) begin
         reasons.push_back($sformatf("the flow sends %s", txn.snoop_kind.name()));
+      end else if (txn.late) begin
+        reasons.push_back(cycle > txn.late_until ? $sformatf(
+                          "snoop later than cycle %0d after the link reset", MKC_HN_REF_LATE_LOOKUP) : "");
       end else if (run.abandoned && txn.op != OP_EVICTION && !txn.is_io_write()) begin
         reasons.push_back("snoop after the link reset");
       end else reasons.push_back("");
@@ -1089,7 +1101,8 @@ class mkc_hn_ref_model;
       return;
     end
     foreach (entry.waiting[index]) begin
-      if (entry.waiting[index].is_io_write() && entry.waiting[index].dbgrant) begin
+      if (entry.waiting[index].is_io_write() && entry.waiting[index].dbgrant
+          && !entry.waiting[index].abandoned) begin
         fail($sformatf("line 0x%0h: eviction of a line a granted bridge write waits on", line));
       end
     end
@@ -1674,6 +1687,15 @@ class mkc_hn_ref_model;
 
   function string read_refusal(mkc_hn_ref_run run, mkc_hn_ref_txn txn);
     if (run.read_issued) return "second memory read";
+    if (txn.late) begin
+      if (cycle > txn.late_until) begin
+        return $sformatf("memory read later than cycle %0d after the link reset", MKC_HN_REF_LATE_LOOKUP);
+      end
+      if (!(txn.flow inside {FLOW_SNAPSHOT_MEMORY, FLOW_NO_SNOOP_READ})) begin
+        return "memory read after the link reset that the lookup did not decide";
+      end
+      return "";
+    end
     if (run.abandoned) return "memory read after the link reset";
     case (txn.flow)
       FLOW_SHARED_ALONE, FLOW_SHARED_SHARED, FLOW_SNAPSHOT_MEMORY, FLOW_NO_SNOOP_READ: return "";
@@ -1957,14 +1979,25 @@ class mkc_hn_ref_model;
   endfunction
 
   // LINK RESET
-  // Acknowledges already in are carried out; everything else of the bridge is dropped
-  // or rolled back as an abort.
+  // Acknowledges already in are carried out, and everything else of the bridge is dropped
+  // or rolled back as an abort. A request that has shown nothing may have had its lookup
+  // already, so it stays a candidate for the snoops and memory read that lookup decided
+  // until the late limit.
   function void io_link_reset();
     mkc_hn_ref_port port = ports[MKC_HN_REF_IO_PORT];
+    mkc_hn_ref_txn tag_blocked[$];
     if (link_reset) return;
     link_reset = 1;
+    link_reset_cycle = cycle;
     port.refusals.delete();
     port.early_grants = 0;
+
+    // requests still waiting for their tag's acknowledge had no lookup
+    foreach (live[index]) begin
+      if (live[index].port == MKC_HN_REF_IO_PORT && !live[index].finished && !tag_clear(live[index]))
+        tag_blocked.push_back(live[index]);
+    end
+
     foreach (live[index]) begin
       mkc_hn_ref_txn txn = live[index];
       mkc_hn_ref_run run = txn.run;
@@ -1982,8 +2015,15 @@ class mkc_hn_ref_model;
             if (entry.run == run) entry.run = null;
             if (run.id >= 0 && id_runs.exists(run.id)) id_runs.delete(run.id);
           end
+          txn.run = null;
         end
-        drop(txn);
+        if (txn.refused || blocked(tag_blocked, txn)) drop(txn);
+        else begin
+          txn.abandoned = 1;
+          txn.late = 1;
+          txn.late_until = cycle + MKC_HN_REF_LATE_LOOKUP;
+          late.push_back(txn);
+        end
         continue;
       end
       txn.abandoned = 1;
@@ -2006,6 +2046,53 @@ class mkc_hn_ref_model;
     end
   endfunction
 
+  function bit blocked(mkc_hn_ref_txn list[$], mkc_hn_ref_txn txn);
+    foreach (list[index]) if (list[index] == txn) return 1;
+    return 0;
+  endfunction
+
+  // Past the late limit, or at the port's first credit, a request that nothing was seen
+  // for had no lookup. It counts as dropped at the link reset, because its tracker would
+  // have freed there.
+  function void settle_late(bit credit = 0);
+    mkc_hn_ref_txn kept[$];
+    foreach (late[index]) begin
+      mkc_hn_ref_txn txn = late[index];
+      mkc_hn_ref_run run = txn.run;
+      if (txn.finished) continue;
+      if (!credit && cycle <= txn.late_until) begin
+        kept.push_back(txn);
+        continue;
+      end
+      if (run == null || run.candidates.size() > 1) begin
+        if (run != null) begin
+          foreach (run.candidates[slot]) begin
+            if (run.candidates[slot] == txn) run.candidates.delete(slot);
+          end
+        end
+        drop(txn);
+        txn.ended = link_reset_cycle;
+        continue;
+      end
+      if (cycle <= txn.late_until) begin
+        kept.push_back(txn);
+        continue;
+      end
+      if (run.snooped != txn.targets) begin
+        fail($sformatf(
+             "%s: snoops to %b missing %0d cycles after the link reset, %b were sent",
+             txn.describe(),
+             txn.targets,
+             MKC_HN_REF_LATE_LOOKUP,
+             run.snooped
+             ));
+        txn.targets = run.snooped;
+        try_end(run);
+      end
+    end
+    late = kept;
+  endfunction
+
   function void drop(mkc_hn_ref_txn txn);
     mkc_hn_ref_line entry = line_of(txn.line);
     txn.abandoned = 1;
@@ -2022,6 +2109,7 @@ class mkc_hn_ref_model;
 
   function void io_credit();
     if (!link_reset) return;
+    settle_late(1);
     foreach (live[index]) begin
       if (live[index].port == MKC_HN_REF_IO_PORT && !live[index].finished
           && !live[index].refused) begin
