@@ -172,6 +172,12 @@ way in their CAM entry and use nothing else from the lookup. A request whose
 load cannot go out because a snoop queue is short of room (``sn_pl_ready_q``
 low) holds the decide stage, and the stages behind it hold with it.
 
+While the I/O link is down (``in_all_link_down``) a bridge request that
+reaches decide is dropped there. It sends no load and no snoop, takes no way
+or victim and never holds the decide stage. Its tracker has already been
+abandoned and frees without a lookup, which also clears any copy of the
+request left in the stages.
+
 Hazard CAM and wait chains
 --------------------------
 
@@ -406,10 +412,22 @@ out when a visit finds it open past its deadline, which meets the window in
 requester's non-data error where the flow still owes an answer, reports the
 event and moves the tracker to its drain state.
 
-``in_tk_link_abort`` rises once the ingress has applied every acknowledge that
-arrived before the link reset. Every bridge tracker then follows the link
-reset table of *Mackerel home interface*, section "Link reset of the I/O
-port". ``tk_in_link_clean`` is high while no bridge tracker is busy.
+The link reset is seen through two ingress outputs. ``in_all_link_down`` is
+high from the cycle after the first cycle of the link reset until the I/O port
+hands out its credits again. ``in_tk_link_abort`` rises once the ingress has
+applied every acknowledge that arrived before the link reset. Every bridge
+tracker follows the link reset table of *Mackerel home interface*, section
+"Link reset of the I/O port":
+
+* A bridge read, and a bridge write that has no completion out, is abandoned
+  as soon as the link is down, because no acknowledge can change its outcome.
+  A tracker still waiting for its lookup frees at once, since the pipeline
+  drops the lookup.
+* A bridge write whose completion is out is abandoned at
+  ``in_tk_link_abort`` unless its acknowledge has been applied by then.
+
+A tracker that is abandoned withdraws its grant, completion and data wants in
+the next cycle. ``tk_in_link_clean`` is high while no bridge tracker is busy.
 
 Snoop unit
 ==========
@@ -424,14 +442,19 @@ credits slowly.
 
 A snoop response clears its pending bit. A response with data from the owner
 of an exclusive snoop sets the tracker's expectation (``sn_in_expect_q``),
-which tells the ingress that snoop data from that port is now wanted. Other
-snoop data is dropped in the ingress and logged. When every pending bit of a
+which tells the ingress that snoop data from that port is now wanted. A
+response with data from any other agent is logged and counts as a response
+without data, but its pending bit stays set and its drop bit
+(``sn_in_drop_q``) tells the ingress to drop that agent's flits for the
+tracker without a record. The ingress reports the last dropped flit
+(``in_sn_dropped``), which clears both bits. Snoop data that neither asks for
+is dropped in the ingress and logged. When every pending bit of a
 tracker is clear and any expected data is in (``dt_all_written``), the unit
 sends ``sn_tk_done`` with the dirty flag and the agents that kept S, one
 tracker per cycle. The round-robin pick over the trackers is registered, so
 ``sn_tk_done`` leaves a flop two cycles after the last response or data row.
 
-A pending bit stays set until the agent's snoop data is written, so
+A pending bit stays set until the agent's snoop data is written or dropped, so
 ``sn_tk_pending_q`` names every agent whose response or data is missing. A
 response that names no open snoop to its agent, a SnpUnique response with
 shared set and a response with data from an agent that is not the unique owner
@@ -555,7 +578,13 @@ its port's table and the trackers' status vectors
 (``tk_in_answered_q``, ``tk_in_ack_expected_q``). A live, unanswered tag is a
 protocol error, and a live, answered tag with an acknowledge outstanding makes
 the request wait at the head of its lane. Data flits are checked against
-``tk_in_data_expected_q`` and ``sn_in_expect_q`` before they are written.
+``tk_in_data_expected_q``, ``sn_in_expect_q`` and ``sn_in_drop_q`` before they
+are written.
+
+An unexpected message leaves its queue in the cycle it is found, so a burst
+on every channel never backs up. The ingress passes on the record of the
+first such channel of the cycle (request lanes, then responses, then data)
+and a bit per channel (``in_rg_unexpected_q``).
 
 The refusal list of each pool keeps the refused requests in refusal order,
 the free trackers and, for the home pool, one reserve per port. It follows
@@ -577,10 +606,12 @@ at the head of its lane while the waiting numbers would span half the number
 space. The request pick takes one head per cycle among the
 ports, round robin, and takes its tracker in the same cycle.
 
-On a link reset the ingress applies the acknowledges already in its queue,
-drops the port's refusals, reserves and waiting requests, raises
-``in_tk_link_abort`` and holds the port's credits until ``tk_in_link_clean``
-and ``io_link_rst_n`` are both high.
+On a link reset the ingress raises ``in_all_link_down``, applies the
+acknowledges already in its queue, drops the port's refusals, reserves and
+waiting requests, raises ``in_tk_link_abort`` and holds the port's credits
+until ``tk_in_link_clean`` and ``io_link_rst_n`` are both high and no bridge
+request is left in the pipeline slot. A request it gave to the pipeline in the
+first cycle of the link reset is abandoned with the others.
 
 The I/O port's credit counters are held at zero while the link is not up.
 They are loaded with the initial 8 credits in the cycle the link comes up,
@@ -636,12 +667,27 @@ A buffer response or a waiting non-data flit for the I/O port that a link
 reset overtakes is marked and dropped, so nothing reaches the bridge without a
 credit it handed out after the link reset.
 
+The I/O port counts the credits the bridge hands out after its reset at once,
+but picks nothing while ``in_all_link_down`` is high. Until the port's credits
+go out again every bridge transaction in the home is one that existed at the
+link reset, and the trackers withdraw their wants only a cycle or more after
+the link reset begins. Blocking the port for that whole time keeps every grant,
+completion, data flit and R bypass of an abandoned transaction away from the
+bridge, and it holds back nothing the bridge is owed, because no new
+transaction can start before the credits.
+
 Registers and errors
 ====================
 
 The registers unit follows the map of *Mackerel home interface*, section
-"Registers", with offsets in the package. Each error source has one holding
-register and the log takes one record per cycle from the sources in turn. An
+"Registers", with offsets in the package. Each event type has one holding
+register, loaded with the first event of the type in a cycle, and the log
+takes one record per cycle from the holding registers in turn. The other
+events of the cycle, the ingress channels behind its record included, are
+counted in ``COUNTER`` and ``LOG_OVERFLOW`` at once. The status bit of an
+event is therefore set in the cycle after the event reaches the unit, whatever
+the log is doing, and a held record that finds the log full is lost within one
+round of the holding registers (12 cycles). An
 event with ``from_tracker`` set is completed from ``pl_all_line_q`` and
 ``tk_all_want_q`` of the tracker it names when it enters its holding register.
 The timeouts go to the trackers as ``rg_tk_snoop_timeout``,
