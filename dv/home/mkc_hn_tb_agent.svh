@@ -25,6 +25,7 @@ class mkc_hn_tb_chi_txn;
   mkc_hn_poison_t      rpoison;
   bit                  answered;          // data or completion in, acknowledge to send
   bit                  ack_sent;
+  longint              ack_cycle = -1;
   longint              at_cycle = -1;     // a directed request goes no earlier than this cycle
   bit                  finished;          // acknowledge sent, or WriteBack or Evict completed
 
@@ -50,6 +51,11 @@ class mkc_hn_tb_dat_item;
   mkc_hn_tb_rsp_item   after;             // snoop data follows its response
   mkc_hn_tb_chi_txn    write_back;
   longint              due;
+endclass
+
+class mkc_hn_tb_snoop_note;
+  longint              cycle;
+  mkc_chi_rxreq_t      message;
 endclass
 
 class mkc_hn_tb_agent;
@@ -92,6 +98,11 @@ class mkc_hn_tb_agent;
   bit                   snoops_held;         // no snoop response goes out while set
   mkc_chi_rsp_t         injected_rsps[$];    // responses no snoop or answer asked for
   mkc_chi_wdat_t        injected_flits[$];
+  mkc_chi_req_t         injected_reqs[$];
+  int                   false_snoop_data;    // snoops still to answer with data from a clean copy
+  bit                   stale_listing[longint];  // lines a timed-out snoop response leaves listed
+  bit                   note_snoops;
+  mkc_hn_tb_snoop_note  snoop_notes[$];
   longint               first_credit_delay = -1;
 
   // statistics
@@ -249,13 +260,22 @@ class mkc_hn_tb_agent;
     bit                   giving_up;
     bit                   keeps = 0;
     bit                   with_data = 0;
+    bit                   false_data = 0;
     int                   kind_index = int'(message.kind);
     if (kind_index < 3) snoops_seen[kind_index]++;
+    if (note_snoops) begin
+      mkc_hn_tb_snoop_note note = new();
+      note.cycle   = now;
+      note.message = message;
+      snoop_notes.push_back(note);
+    end
     if (entry != null && entry.pending_tag >= 0) pending = txns[entry.pending_tag];
     giving_up = pending != null && pending.opcode inside {CHI_WRITE_BACK, CHI_EVICT} &&
         !entry.snooped_out;
 
-    if (entry == null || (entry.state == CACHE_I && !giving_up)) begin
+    if ((entry == null || entry.state == CACHE_I) && !giving_up && stale_listing.exists(line)) begin
+      stale_listing.delete(line);
+    end else if (entry == null || (entry.state == CACHE_I && !giving_up)) begin
       mkc_hn_tb_error(
           $sformatf(
           "agent %0d: snoop %0d for line 0x%0h, which it does not hold", port, message.kind, line));
@@ -276,6 +296,12 @@ class mkc_hn_tb_agent;
                         ));
       end
       with_data = entry.state == CACHE_UD;
+      // The flits of a false answer carry data no copy holds, so using them shows.
+      if (!with_data && false_snoop_data > 0) begin
+        with_data  = 1;
+        false_data = 1;
+        false_snoop_data--;
+      end
       case (message.kind)
         CHI_SNP_SHARED: begin
           keeps       = 1;
@@ -298,7 +324,7 @@ class mkc_hn_tb_agent;
       mkc_hn_tb_dat_item flits = new();
       flits.kind   = CHI_SNOOP_DATA;
       flits.id     = int'(message.id);
-      flits.data   = entry.data;
+      flits.data   = false_data ? ~entry.data : entry.data;
       flits.poison = entry.poison;
       flits.after  = item;
       flits.due    = item.due;
@@ -539,7 +565,10 @@ class mkc_hn_tb_agent;
       rsp       = item.message;
       item.sent = 1;
       rsp_queue.delete(position);
-      if (item.acknowledges != null) finish(item.acknowledges);
+      if (item.acknowledges != null) begin
+        item.acknowledges.ack_cycle = next;
+        finish(item.acknowledges);
+      end
       return;
     end
   endfunction
@@ -591,6 +620,12 @@ class mkc_hn_tb_agent;
   function void plan_request(longint next);
     mkc_hn_tb_chi_txn txn;
     req_valid = 0;
+    if (injected_reqs.size() > 0 && req_credit.available()) begin
+      req_credit.spend();
+      req_valid = 1;
+      req       = injected_reqs.pop_front();
+      return;
+    end
     if (resend_queue.size() > 0) begin
       txn = txns[resend_queue.pop_front()];
       send(txn, 1, next);
@@ -762,6 +797,16 @@ class mkc_hn_tb_agent;
     injected_rsps.push_back(message);
   endfunction
 
+  function void inject_request(int opcode, int tag, longint line);
+    mkc_chi_req_t message;
+    message.opcode    = mkc_chi_op_e'(opcode);
+    message.reserved  = 1'b0;
+    message.slice     = mkc_slice_t'(cfg.slice_id);
+    message.tag       = mkc_tag_t'(tag);
+    message.line_addr = mkc_line_addr_t'(line);
+    injected_reqs.push_back(message);
+  endfunction
+
   function void inject_flit(mkc_chi_txdat_e kind, int id, int row);
     mkc_chi_wdat_t message;
     message.kind  = kind;
@@ -774,7 +819,8 @@ class mkc_hn_tb_agent;
 
   function bit idle();
     return txns.size() == 0 && directed.size() == 0 && rsp_queue.size() == 0 &&
-        dat_queue.size() == 0 && injected_rsps.size() == 0 && injected_flits.size() == 0;
+        dat_queue.size() == 0 && injected_rsps.size() == 0 && injected_flits.size() == 0 &&
+        injected_reqs.size() == 0;
   endfunction
 
   function bit done();
