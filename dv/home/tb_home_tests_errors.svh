@@ -4,7 +4,7 @@ endfunction
 
 function automatic bit is_error_test(string name);
   return name inside {"mem_errors", "poison", "protocol_errors", "h4_timeouts", "regs_access",
-                      "irq_mask"};
+                      "irq_mask", "snoop_data_nonowner", "error_burst"};
 endfunction
 
 task automatic run_error_test();
@@ -15,6 +15,8 @@ task automatic run_error_test();
     "h4_timeouts":     test_h4_timeouts();
     "regs_access":     test_regs_access();
     "irq_mask":        test_irq_mask();
+    "snoop_data_nonowner":   test_snoop_data_nonowner();
+    "error_burst":           test_error_burst();
     default: ;
   endcase
   wait_idle();
@@ -273,4 +275,235 @@ task automatic test_irq_mask();
   wait_cycles(2);
   expect_true(!irq, "irq high after INT_CLEAR");
   read_line_at(0, line, CHI_EVICT);
+endtask
+
+// LOG AND COUNTER READS
+task automatic read_counter(mkc_hn_ref_event_e kind, output logic [31:0] value);
+  bit slverr;
+  apb_polling = 1;
+  apb_read(REG_COUNTER + 4 * int'(kind), value, slverr);
+  apb_polling = 0;
+endtask
+
+// Pops every record and counts them by type. The model matches them unless the test
+// checks the order itself.
+task automatic pop_records(bit to_model, output int popped[EVENT_TYPES], output int ports[$]);
+  logic [31:0] status;
+  logic [31:0] head[4];
+  bit          slverr;
+  foreach (popped[kind]) popped[kind] = 0;
+  ports.delete();
+  apb_polling = 1;
+  for (int record_index = 0; record_index < 64; record_index++) begin
+    mkc_hn_ref_record record = new();
+    apb_read(REG_LOG_STATUS, status, slverr);
+    if (!status[0]) break;
+    for (int word = 0; word < 4; word++) apb_read(REG_LOG_HEAD0 + 4 * word, head[word], slverr);
+    record.kind       = int'(head[0][3:0]);
+    record.port       = int'(head[0][11:8]);
+    record.tag_valid  = head[0][16];
+    record.tag        = int'(head[0][31:24]);
+    record.line_valid = head[0][18];
+    record.line       = longint'({head[2][9:0], head[1]});
+    if (record.kind < EVENT_TYPES) popped[record.kind]++;
+    ports.push_back(record.port);
+    if (to_model) monitor.ref_model.log_record(record);
+    apb_write(REG_LOG_POP, 32'h0);
+  end
+  apb_polling = 0;
+endtask
+
+// SNOOP DATA FROM A NON-OWNER
+// Agents 0 and 1 hold a line in S and agent 2 reads it unique. Agent 0 answers its SnpUnique
+// with data set and sends a flit after the response, which counts as a response without
+// data: one ERR_PROTOCOL record, the flit dropped, agent 2 served from memory.
+task automatic test_snoop_data_nonowner();
+  longint      line = known_line(32, 0);
+  logic [31:0] counter_before;
+  logic [31:0] counter_after;
+  int          popped[EVENT_TYPES];
+  int          ports[$];
+  read_line_at(0, line, CHI_READ_SHARED);
+  read_line_at(1, line, CHI_READ_SHARED);
+  expect_state(0, line, CACHE_S, "ReadShared of a line agent 0 holds");
+  expect_state(1, line, CACHE_S, "ReadShared of a line agent 0 holds");
+  wait_cycles(20);
+  read_counter(EV_PROTOCOL, counter_before);
+
+  agents[0].false_snoop_data = 1;
+  read_line_at(2, line, CHI_READ_UNIQUE);
+  expect_true(agents[0].false_snoop_data == 0, "agent 0 got no snoop from the ReadUnique");
+  expect_state(2, line, CACHE_UC, "ReadUnique over two agents in S");
+  expect_true(agents[2].state_of(line) == CACHE_I ||
+              agents[2].cache[line].data == memory.read_line(line),
+              "the ReadUnique got other data than memory holds");
+  wait_idle();
+  wait_cycles(100);
+  read_counter(EV_PROTOCOL, counter_after);
+  pop_records(1, popped, ports);
+  expect_true(counter_after - counter_before == 1, $sformatf(
+              "COUNTER[4] grew by %0d for one snoop response with data from a non-owner",
+              counter_after - counter_before));
+  expect_true(popped[EV_PROTOCOL] == 1, $sformatf(
+              "%0d ERR_PROTOCOL records for one snoop response with data from a non-owner",
+              popped[EV_PROTOCOL]));
+  foreach (ports[index]) begin
+    expect_true(ports[index] == 0, $sformatf("record for port %0d, expected port 0", ports[index]));
+  end
+endtask
+
+// ERROR BURST
+// In each of m consecutive cycles every input channel carries one unexpected message: 16
+// ERR_PROTOCOL events a cycle. Every status bit must be set 16 cycles after its message, so
+// an INT_CLEAR about 20 cycles after the last one leaves INT_STATUS 0 and irq low. The
+// counter has no latency bound and is read once the home is quiet.
+localparam int BURST_CHANNELS = 16;
+localparam int BURST_CLEAR_DELAY = 20;  // cycles from the last message to INT_CLEAR
+
+task automatic test_error_burst();
+  if (NUM_CPU_PORTS != 4) return;
+  apb_write(REG_INT_MASK, 32'h0);
+  for (int length = 1; length <= 6 && !test_done; length++) error_burst_round(length);
+endtask
+
+// Every credit of the 16 input channels is back with its sender.
+function automatic bit rx_credits_full();
+  if (bridge.lane_credit[0].held != HOME_RX_CREDITS || bridge.lane_credit[1].held != HOME_RX_CREDITS)
+    return 0;
+  if (bridge.rsp_credit.held != HOME_RX_CREDITS || bridge.dat_credit.held != HOME_RX_CREDITS)
+    return 0;
+  foreach (agents[port]) begin
+    if (agents[port].req_credit.held != HOME_RX_CREDITS) return 0;
+    if (agents[port].rsp_credit.held != HOME_RX_CREDITS) return 0;
+    if (agents[port].dat_credit.held != HOME_RX_CREDITS) return 0;
+  end
+  return 1;
+endfunction
+
+task automatic error_burst_round(int length);
+  logic [31:0]     counter_before;
+  logic [31:0]     counter_after;
+  logic [31:0]     lost_before;
+  logic [31:0]     lost_after;
+  logic [31:0]     status;
+  bit              slverr;
+  longint          first_cycle = -1;
+  longint          last_cycle = -1;
+  longint          clear_cycle;
+  int              messages = 0;
+  int              popped[EVENT_TYPES];
+  int              ports[$];
+  mkc_hn_tb_io_txn requests[$];
+  for (int waited = 0; !rx_credits_full() && !test_done; waited++) begin
+    if (waited == WAIT_LIMIT) begin
+      mkc_hn_tb_error("the home did not hand out every rx credit before the burst");
+      return;
+    end
+    @(posedge clk);
+  end
+  read_counter(EV_PROTOCOL, counter_before);
+  apb_read(REG_LOG_OVERFLOW, lost_before, slverr);
+
+  // every message queued in one step, so every channel starts in the same cycle
+  for (int step = 0; step < length; step++) begin
+    foreach (agents[port]) begin
+      agents[port].inject_request(5 + step % 3, step, known_line(35, step));
+      agents[port].inject_response(CHI_SNOOP_RESP, step, 0);
+      agents[port].inject_flit(CHI_SNOOP_DATA, step, 0);
+    end
+    bridge.inject_ack(step, 1);
+    bridge.inject_flit(step, 0);
+    requests.push_back(bridge.read_line(known_line(36, step), mkc_fab_op_e'(5 + step % 3),
+                                        IO_WRITE_TAGS + step));
+    requests.push_back(bridge.write_line(known_line(37, step), FAB_WR_FULL, mkc_hn_random_line(),
+                                         '1, 0, 0, IO_WRITE_TAGS + 8 + step));
+  end
+
+  // the burst as it crosses the ports
+  for (int waited = 0; waited < 200 && (last_cycle < 0 || edge_count - last_cycle < 4); waited++) begin
+    int count;
+    @(posedge clk);
+    count = $countones(cpu_rxreq_valid) + $countones(cpu_rxrsp_valid) +
+        $countones(cpu_rxdat_valid) + int'(io_rxreq_rd_valid) + int'(io_rxreq_wr_valid) +
+        int'(io_rxrsp_valid) + int'(io_rxdat_valid);
+    if (count > 0) begin
+      if (first_cycle < 0) first_cycle = edge_count;
+      last_cycle = edge_count;
+      messages += count;
+      if (count != BURST_CHANNELS) begin
+        mkc_hn_tb_error($sformatf(
+                        "burst of %0d cycles: %0d messages in one cycle, expected %0d (cpu %b %b %b, io %b%b%b%b)",
+                        length, count, BURST_CHANNELS, cpu_rxreq_valid, cpu_rxrsp_valid,
+                        cpu_rxdat_valid, io_rxreq_rd_valid, io_rxreq_wr_valid, io_rxrsp_valid,
+                        io_rxdat_valid));
+      end
+    end
+  end
+  if (messages != BURST_CHANNELS * length || last_cycle - first_cycle != length - 1) begin
+    mkc_hn_tb_error($sformatf("burst of %0d cycles: %0d messages over cycles %0d to %0d",
+                              length, messages, first_cycle, last_cycle));
+  end
+
+  // The bridge keeps a request the home drops, so the test forgets its own.
+  foreach (requests[index]) begin
+    mkc_hn_tb_io_txn txn = requests[index];
+    bridge.txns.delete(txn.tag);
+    bridge.line_busy.delete(txn.line);
+    if (txn.is_write) begin
+      mkc_hn_tb_io_txn kept[$];
+      foreach (bridge.stream_writes[txn.stream][position]) begin
+        if (bridge.stream_writes[txn.stream][position] != txn) begin
+          kept.push_back(bridge.stream_writes[txn.stream][position]);
+        end
+      end
+      bridge.stream_writes[txn.stream] = kept;
+    end
+  end
+
+  // INT_CLEAR takes effect in its access cycle, three edges after the call.
+  wait_until_cycle(last_cycle + BURST_CLEAR_DELAY - 3);
+  begin
+    logic [31:0] rdata;
+    apb_access(1, REG_INT_CLEAR, 32'hFFFF, 4'hF, rdata, slverr, clear_cycle);
+  end
+  wait_cycles(2);
+  expect_true(!irq, $sformatf(
+              "burst of %0d cycles: irq high 2 cycles after INT_CLEAR, %0d cycles after the last message",
+              length, clear_cycle - last_cycle));
+  apb_read(REG_INT_STATUS, status, slverr);
+  expect_true(status == 0, $sformatf(
+              "burst of %0d cycles: INT_STATUS 0x%08h after INT_CLEAR %0d cycles after the last message",
+              length, status, clear_cycle - last_cycle));
+  for (int waited = 0; waited < 64; waited++) begin
+    @(posedge clk);
+    if (irq) begin
+      mkc_hn_tb_error($sformatf("burst of %0d cycles: irq high %0d cycles after INT_CLEAR",
+                                length, edge_count - clear_cycle));
+      break;
+    end
+  end
+
+  // every event counted once the home is quiet, and logged or lost
+  wait_cycles(200);
+  read_counter(EV_PROTOCOL, counter_after);
+  apb_read(REG_LOG_OVERFLOW, lost_after, slverr);
+  pop_records(0, popped, ports);
+  expect_true(counter_after - counter_before == BURST_CHANNELS * length, $sformatf(
+              "burst of %0d cycles: COUNTER[4] grew by %0d, expected %0d",
+              length, counter_after - counter_before, BURST_CHANNELS * length));
+  expect_true(popped[EV_PROTOCOL] + (lost_after - lost_before) == BURST_CHANNELS * length,
+              $sformatf("burst of %0d cycles: %0d records popped and %0d lost, expected %0d in all",
+                        length, popped[EV_PROTOCOL], lost_after - lost_before,
+                        BURST_CHANNELS * length));
+  foreach (popped[kind]) begin
+    if (kind != EV_PROTOCOL && popped[kind] != 0) begin
+      mkc_hn_tb_error($sformatf("burst of %0d cycles: %0d records of type %0d", length,
+                                popped[kind], kind));
+    end
+  end
+  foreach (ports[index]) begin
+    expect_true(ports[index] < NUM_CPU_PORTS || ports[index] == IO_PORT, $sformatf(
+                "burst of %0d cycles: ERR_PROTOCOL record for port %0d", length, ports[index]));
+  end
+  apb_write(REG_INT_CLEAR, 32'hFFFF);
 endtask
