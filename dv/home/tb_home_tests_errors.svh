@@ -4,7 +4,8 @@ endfunction
 
 function automatic bit is_error_test(string name);
   return name inside {"mem_errors", "poison", "protocol_errors", "h4_timeouts", "regs_access",
-                      "irq_mask", "snoop_data_nonowner", "error_burst"};
+                      "irq_mask", "snoop_data_nonowner", "error_burst", "unique_error_unlist",
+                      "unique_timeout_unlist"};
 endfunction
 
 task automatic run_error_test();
@@ -17,6 +18,8 @@ task automatic run_error_test();
     "irq_mask":        test_irq_mask();
     "snoop_data_nonowner":   test_snoop_data_nonowner();
     "error_burst":           test_error_burst();
+    "unique_error_unlist":   test_unique_error_unlist();
+    "unique_timeout_unlist": test_unique_timeout_unlist();
     default: ;
   endcase
   wait_idle();
@@ -506,4 +509,58 @@ task automatic error_burst_round(int length);
                 "burst of %0d cycles: ERR_PROTOCOL record for port %0d", length, ports[index]));
   end
   apb_write(REG_INT_CLEAR, 32'hFFFF);
+endtask
+
+// NON-DATA ERROR OF A READUNIQUE FROM S
+// Agents 2 and 1 hold a line in S. Agent 1's ReadUnique is answered with non-data error, so
+// it drops its copy and the filter must not list it: agent 3's ReadUnique snoops no one.
+task automatic test_unique_error_unlist();
+  longint line = known_line(33, 0);
+  int     snoops;
+  read_line_at(2, line, CHI_READ_SHARED);
+  read_line_at(1, line, CHI_READ_SHARED);
+  expect_state(2, line, CACHE_S, "ReadShared of a line agent 2 holds");
+  expect_state(1, line, CACHE_S, "ReadShared of a line agent 2 holds");
+  memory.force_read(line, 3);
+  read_line_at(1, line, CHI_READ_UNIQUE);
+  expect_state(1, line, CACHE_I, "a ReadUnique from S answered with non-data error");
+  expect_state(2, line, CACHE_I, "SnpUnique by a ReadUnique");
+  expect_irq("a memory read with DECERR");
+  clear_interrupts();
+
+  snoops = agents[1].snoops_seen[CHI_SNP_UNIQUE];
+  read_line_at(3, line, CHI_READ_UNIQUE);
+  expect_true(agents[1].snoops_seen[CHI_SNP_UNIQUE] == snoops,
+              "agent 1 was snooped after a non-data error answer to its ReadUnique");
+  expect_state(3, line, CACHE_UC, "ReadUnique after a failed ReadUnique");
+endtask
+
+// The same with the SnpUnique to agent 2 timing out instead of the memory read failing.
+// Agent 2 stays listed as it was, so the home may snoop it again.
+task automatic test_unique_timeout_unlist();
+  longint           line = known_line(34, 0);
+  int               snoops;
+  mkc_hn_tb_chi_txn txn;
+  read_line_at(2, line, CHI_READ_SHARED);
+  read_line_at(1, line, CHI_READ_SHARED);
+  expect_state(2, line, CACHE_S, "ReadShared of a line agent 2 holds");
+  expect_state(1, line, CACHE_S, "ReadShared of a line agent 2 holds");
+  set_timeouts(1, 64, 256);
+  agents[2].snoops_held = 1;
+  monitor.ref_model.expect_events(EV_SNP_TIMEOUT, 1);
+  txn = agents[1].request(line, CHI_READ_UNIQUE);
+  wait_chi(1, txn);
+  expect_state(1, line, CACHE_I, "a ReadUnique from S after a snoop timeout");
+  expect_true(irq_fatal, "irq_fatal low after a missing snoop response");
+  agents[2].stale_listing[line] = 1;
+  agents[2].snoops_held = 0;
+  wait_cycles(50);
+  clear_interrupts();
+
+  snoops = agents[1].snoops_seen[CHI_SNP_UNIQUE];
+  read_line_at(3, line, CHI_READ_UNIQUE);
+  expect_true(agents[1].snoops_seen[CHI_SNP_UNIQUE] == snoops,
+              "agent 1 was snooped after a snoop timeout answered its ReadUnique");
+  expect_state(3, line, CACHE_UC, "ReadUnique after a failed ReadUnique");
+  set_timeouts(64, 64, 256);
 endtask
