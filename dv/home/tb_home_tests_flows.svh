@@ -26,6 +26,19 @@ function automatic void configure_flow_test();
       cfg.mem_wready_percent  = 100;
       cfg.agent_credit_delay_max = 0;
     end
+    "victim_waiter": begin
+      // Fixed latencies, so the acknowledge of a read lands the same number of cycles after
+      // its request in every round.
+      directed_only();
+      cfg.mem_latency_min        = 20;
+      cfg.mem_latency_max        = 20;
+      cfg.mem_arready_percent    = 100;
+      cfg.mem_awready_percent    = 100;
+      cfg.mem_wready_percent     = 100;
+      cfg.agent_credit_delay_max = 0;
+      cfg.snoop_delay_max        = 0;
+      cfg.io_credit_late_percent = 0;
+    end
     "evict_every_miss": begin
       // With one way per set every miss of a held set evicts.
       cfg.pool_sets   = 4;
@@ -40,7 +53,7 @@ endfunction
 function automatic bit is_flow_test(string name);
   return name inside {"flows_caching", "flows_bridge", "eviction", "crossings",
                       "h1_victim_blocked", "blocked_line_wait", "h2_min_pools", "h5_alloc_rate",
-                      "evict_every_miss"};
+                      "evict_every_miss", "victim_waiter"};
 endfunction
 
 task automatic run_flow_test();
@@ -54,6 +67,7 @@ task automatic run_flow_test();
     "h2_min_pools":      test_h2_min_pools();
     "h5_alloc_rate":     test_h5_alloc_rate();
     "evict_every_miss":  test_evict_every_miss();
+    "victim_waiter":     test_victim_waiter();
     default: ;
   endcase
   wait_idle();
@@ -396,3 +410,151 @@ task automatic test_h5_alloc_rate();
   expect_true(rate >= 0.95, $sformatf("allocating misses enter at %0.3f per cycle, not one", rate));
   foreach (agents[port]) agents[port].directed.delete();
 endtask
+
+// H1 WITH A WAITER
+// Agent 0 reads line X into a full set, evicting a line agent 2 holds, and agent 1 reads X
+// behind it. Requests of agents 2 and 3 to new lines of the set arrive around agent 0's
+// acknowledge, while the bridge keeps the pipeline busy. Bridge writes keep every other way's
+// line blocked, so X is the only way that may become a victim, and only once agent 1's read
+// is done. The rounds move the new requests one cycle at a time and the waiter over the
+// first read.
+localparam int VICTIM_OFFSET_FIRST = -6;  // new requests against the acknowledge, in cycles
+localparam int VICTIM_OFFSET_LAST = 10;
+localparam int VICTIM_NOISE = 16;  // bridge requests per lane around the acknowledge
+
+task automatic test_victim_waiter();
+  int span = -1;
+  int round = 0;
+  int waits[] = '{4, 12, 20, -8, -3};  // waiter after the first read, or before its acknowledge
+  if (NUM_CPU_PORTS < 4) return;
+  victim_waiter_round(round++, 1, 4, 0, span);
+  expect_true(span > 0, "the calibration round measured no acknowledge");
+  foreach (waits[index]) begin
+    for (int offset = VICTIM_OFFSET_FIRST; offset <= VICTIM_OFFSET_LAST && !test_done; offset++) begin
+      victim_waiter_round(round++, 0, waits[index] < 0 ? span + waits[index] : waits[index], offset,
+                          span);
+    end
+  end
+endtask
+
+task automatic victim_waiter_round(int round, bit calibrate, int wait_delay, int offset,
+                                   inout int span);
+  int               set = (SF_SETS > 64) ? 64 + round : round % SF_SETS;
+  int               base = round * 64;
+  int               far = (set + SF_SETS / 2) % SF_SETS;
+  longint           line_x = known_line(set, base);
+  longint           lines[$];
+  longint           fillers[$];
+  longint           start;
+  mkc_hn_tb_io_txn  blockers[$];
+  mkc_hn_tb_chi_txn reads[$];
+  mkc_hn_tb_chi_txn first;
+  mkc_hn_tb_chi_txn waiter;
+  mkc_hn_tb_chi_txn late[$];
+  mkc_hn_tb_io_txn  noise[$];
+
+  // every way filled, and all but the first held by a blocked bridge write
+  for (int way = 0; way < int'(SF_WAYS); way++) begin
+    fillers.push_back(known_line(set, base + 1 + way));
+    reads.push_back(agents[2].request(fillers[way], CHI_READ_SHARED));
+  end
+  foreach (reads[index]) wait_chi(2, reads[index]);
+  for (int index = 1; index < fillers.size(); index++) begin
+    mkc_hn_tb_io_txn txn = bridge.write_line(
+        fillers[index], FAB_WR_NOSNOOP, mkc_hn_random_line(), '1, 0, 0
+    );
+    txn.ack_held     = 1;
+    txn.force_commit = 1;
+    blockers.push_back(txn);
+  end
+  foreach (blockers[index]) wait_io_completed(blockers[index]);
+
+  // the read, its waiter and the requests that need a victim
+  foreach (agents[port]) begin
+    agents[port].note_snoops = 1;
+    agents[port].snoop_notes.delete();
+  end
+  start  = cycle + 8;
+  first  = agents[0].request(line_x, CHI_READ_SHARED, start);
+  waiter = agents[1].request(line_x, CHI_READ_SHARED, start + wait_delay);
+  if (!calibrate) begin
+    lines = '{known_line(set, base + 10), known_line(set, base + 11)};
+    late.push_back(agents[3].request(lines[0], CHI_READ_SHARED, start + span + offset));
+    late.push_back(agents[2].request(lines[1], CHI_READ_SHARED, start + span + offset));
+
+    // Bridge requests that read no filter keep the pipeline busy around the acknowledge.
+    for (int step = 0; step < VICTIM_NOISE; step++) begin
+      mkc_hn_tb_io_txn txn = bridge.read_line(known_line(far, base + 32 + step), FAB_RD_NOSNOOP);
+      txn.at_cycle = start + span - VICTIM_NOISE / 2 + step;
+      noise.push_back(txn);
+      txn = bridge.write_line(known_line(far, base + 48 + step), FAB_WR_NOSNOOP,
+                              mkc_hn_random_line(), '1, 1, 1);
+      txn.at_cycle = start + span - VICTIM_NOISE / 2 + step;
+      noise.push_back(txn);
+    end
+  end
+  wait_chi(0, first);
+  wait_chi(1, waiter);
+  foreach (late[index]) wait_chi(index == 0 ? 3 : 2, late[index]);
+  foreach (noise[index]) wait_io(noise[index]);
+  if (calibrate) begin
+    span = int'(first.ack_cycle - first.request_cycle);
+    $display("NOTE: acknowledge %0d cycles after the request", span);
+  end else begin
+    $display("NOTE: round %0d: line 0x%0h, waiter %0d and requests %0d cycles from the acknowledge",
+             round, line_x, waiter.request_cycle - first.ack_cycle,
+             late[0].request_cycle - first.ack_cycle);
+  end
+  if (check_no_eviction(line_x, first, waiter) == 0 && !calibrate) begin
+    mkc_hn_tb_error($sformatf("line 0x%0h was never evicted, so no request needed a victim", line_x));
+  end
+  foreach (agents[port]) agents[port].note_snoops = 0;
+
+  // every line given up, so the set is empty for a later round
+  foreach (blockers[index]) blockers[index].ack_held = 0;
+  foreach (blockers[index]) wait_io(blockers[index]);
+  lines.push_back(line_x);
+  foreach (fillers[index]) lines.push_back(fillers[index]);
+  foreach (lines[index]) give_up(lines[index]);
+endtask
+
+// No eviction snoop of the line while the first read holds it, or after the first read's
+// acknowledge while the waiter, in the chain by then, is still open. A request counts as in
+// the pipeline VICTIM_ENTRY cycles after it is at the port. Returns the eviction snoops of
+// the line.
+localparam int VICTIM_ENTRY = 8;
+
+function automatic int check_no_eviction(longint line, mkc_hn_tb_chi_txn first,
+                                         mkc_hn_tb_chi_txn waiter);
+  int evictions = 0;
+  foreach (agents[port]) begin
+    foreach (agents[port].snoop_notes[index]) begin
+      mkc_hn_tb_snoop_note note = agents[port].snoop_notes[index];
+      string               open = "";
+      if (note.message.kind != CHI_SNP_UNIQUE || longint'(note.message.line_addr) != line) continue;
+      if ((int'(note.message.id) >> 7) != 2) continue;
+      evictions++;
+      if (first.retries == 0 && note.cycle >= first.request_cycle + VICTIM_ENTRY
+          && note.cycle <= first.ack_cycle) begin
+        open = first.describe(0);
+      end else if (waiter.retries == 0 && waiter.request_cycle + VICTIM_ENTRY <= first.ack_cycle
+                   && note.cycle > first.ack_cycle && note.cycle <= waiter.ack_cycle) begin
+        open = waiter.describe(1);
+      end
+      if (open != "") begin
+        mkc_hn_tb_error($sformatf(
+                        "eviction tracker %0d sent SnpUnique to agent %0d in cycle %0d while %s was open (reads in cycles %0d and %0d, acknowledges %0d and %0d)",
+                        int'(note.message.id) & 'h7F,
+                        port,
+                        note.cycle,
+                        open,
+                        first.request_cycle,
+                        waiter.request_cycle,
+                        first.ack_cycle,
+                        waiter.ack_cycle
+                        ));
+      end
+    end
+  end
+  return evictions;
+endfunction
