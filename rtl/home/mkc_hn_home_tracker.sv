@@ -558,7 +558,8 @@ module mkc_hn_home_tracker
     // FILTER UPDATE
     // The new presence is fixed once the snoops are over and the status of the answer is
     // final. Snooped agents leave the entry, except an owner that kept S and agents still
-    // silent at a timeout. The requester is added only when no flit carries a non-data error.
+    // silent at a timeout. The requester is listed only when no flit carries a non-data error,
+    // except that a failed upgrade leaves it in S.
     answer_known = upgrade_d | (&known_d);
     granted      = upgrade_d ? ~snoop_timed_d :
                    ~(((beat_status_d[0] == FAB_NONDATA_ERR) & BEATS_USED[0]) |
@@ -584,8 +585,11 @@ module mkc_hn_home_tracker
       end else if (granted) begin
         update_d.presence  = remaining | requester_bit;
         update_d.exclusive = alone_d;
-      end else begin
+      end else if (upgrade_d) begin
         update_d.presence  = remaining;
+        update_d.exclusive = exclusive_left;
+      end else begin
+        update_d.presence  = remaining & ~requester_bit;
         update_d.exclusive = exclusive_left;
       end
       update_d.entry_valid = |update_d.presence;
