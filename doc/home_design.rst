@@ -212,8 +212,22 @@ waiter keeps a copy, which each lookup of the line overwrites. A freeing write
 compares its line with every entry and clears the record of all entries on
 it, because a waiter can come to lead its chain without a lookup of its own
 when the waiters ahead of it are abandoned. Copies held by waiters are left
-out of the victim test, because the entry ahead of them carries the record. The
-victim candidate of a set is a valid way that:
+out of the victim test, because the entry ahead of them carries the record.
+
+A request whose tracker frees before its decide (the link reset abandons
+bridge requests) has no record to hand on, so its released successor would
+lead the chain with none until its own lookup. The request's item therefore
+stays in the stages as an orphan. Its line still counts as in flight, and its
+decide loads nothing, takes no way and sends no snoop, but writes the way its
+line was found in (or no record for a miss) into every entry on the line, as a
+decide does. From then on the successor's own record covers the line, whether
+it is pending re-entry or already back in the stages. The line of an orphan
+with no waiter is kept from being a victim for the few cycles until that
+decide, which costs at most a give-up. An entry that frees is taken out of the
+line match of the items in compare and decide, so its tracker, given out again
+for another line, does not pick up the record.
+
+The victim candidate of a set is a valid way that:
 
 * has no hold,
 * has no CAM entry whose way record names it (an entry of the same set is

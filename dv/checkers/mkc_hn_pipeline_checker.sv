@@ -17,7 +17,9 @@ module mkc_hn_pipeline_checker
   input mkc_hn_snoop_request_t   pl_sn_snoop,
   input logic                    sn_pl_ready_q,
   input logic                    stall,
-  input logic                    d_needs_snoop
+  input logic                    d_needs_snoop,
+  input logic                    d_valid,
+  input logic                    d_orphan
 );
 
   // INGRESS
@@ -99,6 +101,14 @@ module mkc_hn_pipeline_checker
   assert property (p_stall_cause)
   else $error("decide stage held without a snoop waiting for room");
 
+  // ORPHANS
+  property p_orphan_silent;
+    @(posedge clk) disable iff (!rst_n)
+    d_valid && d_orphan |-> !pl_tk_load.valid && !pl_sn_snoop.valid;
+  endproperty
+  assert property (p_orphan_silent)
+  else $error("the lookup of a freed tracker loaded or snooped");
+
 endmodule
 
 bind mkc_hn_pipeline mkc_hn_pipeline_checker #(
@@ -116,5 +126,7 @@ bind mkc_hn_pipeline mkc_hn_pipeline_checker #(
   .pl_sn_snoop            (pl_sn_snoop),
   .sn_pl_ready_q          (sn_pl_ready_q),
   .stall                  (stall),
-  .d_needs_snoop          (d_needs_snoop)
+  .d_needs_snoop          (d_needs_snoop),
+  .d_valid                (d_q.stage.item.valid),
+  .d_orphan               (d_orphan)
 );

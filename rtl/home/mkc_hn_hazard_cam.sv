@@ -36,9 +36,11 @@ module mkc_hn_hazard_cam
 
   // DECIDE STAGE
   input  logic                    d_fire,
+  input  logic                    d_done,          // d_fire, or an orphan of a freed tracker
   input  logic [FLAT_W-1:0]       d_flat,
   input  logic                    d_give_up,
   input  logic                    d_record,        // the line occupies d_way
+  input  logic                    d_line_record,   // the same for the entries on the line
   input  logic                    d_hold,          // the tracker will write d_way
   input  mkc_hn_way_t             d_way,
   input  logic                    d_evict,         // an eviction tracker takes the victim line
@@ -201,7 +203,7 @@ module mkc_hn_hazard_cam
   // The eviction entry of this cycle's decide counts as written, and a join behind the decide
   // item's line copies the record that decide sets now.
   assign victim_match = d_evict & (h_line == d_evict_line);
-  assign decide_match = d_fire & (h_line == d_line);
+  assign decide_match = d_done & (h_line == d_line);
   assign h_write      = h_live & h_compare;
 
   always_comb begin
@@ -227,7 +229,7 @@ module mkc_hn_hazard_cam
       n_record = 1'b0;
     end
     if (decide_match) begin
-      n_record = d_record;
+      n_record = d_line_record;
       n_way    = d_way;
     end
   end
@@ -340,8 +342,8 @@ module mkc_hn_hazard_cam
       end
 
       // way record
-      if (d_fire && same_line_q[e] && !self_decide) begin
-        entry_d[e].record = d_record;
+      if (d_done && same_line_q[e] && !self_decide) begin
+        entry_d[e].record = d_line_record;
         entry_d[e].way    = d_way;
       end
       if (self_write) begin
@@ -451,7 +453,7 @@ module mkc_hn_hazard_cam
       set_match_q  <= '0;
       line_match_q <= '0;
     end else if (c_capture) begin
-      line_match_q <= c_line_match;
+      line_match_q <= c_line_match & ~free;
       for (int unsigned e = 0; e < N; e++) begin
         set_match_q[e] <= entry_q[e].busy & (line_q[e][SET_BITS-1:0] == c_line[SET_BITS-1:0])
                         & ~c_line_match[e];
@@ -459,6 +461,8 @@ module mkc_hn_hazard_cam
           set_match_q[e] <= (h_line[SET_BITS-1:0] == c_line[SET_BITS-1:0]) & ~c_line_match[e];
         end
       end
+    end else begin
+      line_match_q <= line_match_q & ~free;
     end
   end
 
@@ -476,17 +480,21 @@ module mkc_hn_hazard_cam
   end
 
   // Every entry on the decide item's line takes its record, so whichever of them holds the line
-  // next already has it. A request joining in the capture cycle is counted too.
+  // next already has it. A request joining in the capture cycle is counted too. An entry that
+  // frees leaves both match vectors, so a request that takes its tracker later on another line
+  // is not given this line's record.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       same_line_q <= '0;
     end else if (m_capture) begin
       for (int unsigned e = 0; e < N; e++) begin
-        same_line_q[e] <= m_valid & line_match_q[e];
+        same_line_q[e] <= m_valid & line_match_q[e] & ~free[e];
         if (h_write && h_flat == flat_t'(e) && h_line == m_line) begin
           same_line_q[e] <= m_valid;
         end
       end
+    end else begin
+      same_line_q <= same_line_q & ~free;
     end
   end
 

@@ -105,17 +105,21 @@ module mkc_hn_pipeline
   bank_set_t             init_set_q;
   hazard_item_t          h_q;
   stage_t                r_q;
+  logic                  r_orphan_q;        // its tracker freed, the lookup goes on for the line
   logic                  r_stashed_q;
   logic [STORED_W-1:0]   r_stash_q [SF_WAYS];
   stage_t                c_q;
+  logic                  c_orphan_q;
   logic [STORED_W-1:0]   c_word_q [SF_WAYS];
   stage_t                m_q;
+  logic                  m_orphan_q;
   mkc_hn_sf_entry_t      m_entry_q [SF_WAYS];
   way_mask_t             m_single_q;        // corrected ways that no queued write covers
   way_mask_t             m_double_q;
   way_mask_t             m_dirty_q;         // ways written since the merge
   logic [WAY_IDX_W-1:0]  m_pointer_q;
   decide_t               d_q;
+  logic                  d_orphan_q;
   logic [EVICT_TRACKERS-1:0] evict_busy_q;
   logic [WAY_IDX_W-1:0]  victim_pointer_q [SF_SETS];
   logic [WAY_IDX_W-1:0]  pointer_next;      // the decide set's pointer after its victim
@@ -200,6 +204,10 @@ module mkc_hn_pipeline
   mkc_hn_sf_entry_t      m_correct_entry;
 
   // DECIDE SIGNALS
+  logic                  d_orphan;
+  logic                  d_allocate;
+  logic                  d_done;
+  logic                  d_line_record;
   logic                  evict_available;
   logic [EVICT_W-1:0]    evict_index;
   logic                  d_use_free;
@@ -346,9 +354,11 @@ module mkc_hn_pipeline
     .m_valid       (m_q.item.valid),
     .m_line        (m_q.item.line_addr),
     .d_fire        (d_fire),
+    .d_done        (d_done),
     .d_flat        (d_q.stage.flat),
     .d_give_up     (d_give_up),
     .d_record      (d_record),
+    .d_line_record (d_line_record),
     .d_hold        (d_use_free | d_victim),
     .d_way         (d_way),
     .d_evict       (d_evict),
@@ -440,11 +450,16 @@ module mkc_hn_pipeline
     end
   end
 
+  // An item whose tracker frees stays in the stages as an orphan. Its line keeps counting as
+  // in flight, and its decide gives the line's way record to the waiters behind it, which
+  // would otherwise have no record until their own lookup.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       r_q         <= '0;
+      r_orphan_q  <= 1'b0;
       r_stashed_q <= 1'b0;
       c_q         <= '0;
+      c_orphan_q  <= 1'b0;
     end else if (!stall) begin
       r_q                     <= '{
           item: '{
@@ -457,12 +472,13 @@ module mkc_hn_pipeline
           },
           flat: h_cur.flat
       };
+      r_orphan_q              <= 1'b0;
       r_stashed_q             <= 1'b0;
       c_q                     <= r_q;
-      c_q.item.valid       <= r_q.item.valid & ~tk_all_free[r_q.flat];
+      c_orphan_q              <= r_orphan_q | tk_all_free[r_q.flat];
     end else begin
-      r_q.item.valid <= r_q.item.valid & ~tk_all_free[r_q.flat];
-      c_q.item.valid <= c_q.item.valid & ~tk_all_free[c_q.flat];
+      r_orphan_q <= r_orphan_q | tk_all_free[r_q.flat];
+      c_orphan_q <= c_orphan_q | tk_all_free[c_q.flat];
       if (r_q.item.valid) begin
         r_stashed_q <= 1'b1;
       end
@@ -539,21 +555,22 @@ module mkc_hn_pipeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_q         <= '0;
+      m_orphan_q  <= 1'b0;
       m_single_q  <= '0;
       m_double_q  <= '0;
       m_dirty_q   <= '0;
       m_pointer_q <= '0;
     end else if (!stall) begin
       m_q                   <= c_q;
-      m_q.item.valid     <= c_q.item.valid & ~tk_all_free[c_q.flat];
+      m_orphan_q            <= c_orphan_q | tk_all_free[c_q.flat];
       m_single_q            <= c_single;
       m_double_q            <= c_double;
       m_dirty_q             <= c_write_mask;
       m_pointer_q           <= (d_evict && d_set == c_set) ? pointer_next
                                                            : victim_pointer_q[c_set];
     end else begin
-      m_q.item.valid <= m_q.item.valid & ~tk_all_free[m_q.flat];
-      m_dirty_q         <= m_dirty_q | m_write_mask;
+      m_orphan_q <= m_orphan_q | tk_all_free[m_q.flat];
+      m_dirty_q  <= m_dirty_q | m_write_mask;
     end
   end
 
@@ -589,7 +606,8 @@ module mkc_hn_pipeline
     for (int unsigned k = 0; k < PL_ERR_PORTS; k++) begin
       err_d[k]              = '0;
       err_d[k].kind         = (k == 0) ? EVT_SF_SEC : ERR_SF_DED;
-      err_d[k].valid        = ~stall & c_q.item.valid & ((k == 0) ? |c_single : |c_double);
+      err_d[k].valid        = ~stall & c_q.item.valid & ~c_orphan_q
+                            & ((k == 0) ? |c_single : |c_double);
       err_d[k].from_tracker = 1'b1;
       err_d[k].port         = c_q.item.port;
       err_d[k].id_valid     = 1'b1;
@@ -683,12 +701,13 @@ module mkc_hn_pipeline
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      d_q <= '0;
+      d_q        <= '0;
+      d_orphan_q <= 1'b0;
     end else if (!stall) begin
-      d_q                           <= m_decide;
-      d_q.stage.item.valid       <= m_q.item.valid & ~tk_all_free[m_q.flat];
+      d_q        <= m_decide;
+      d_orphan_q <= m_orphan_q | tk_all_free[m_q.flat];
     end else begin
-      d_q.stage.item.valid <= d_q.stage.item.valid & ~tk_all_free[d_q.stage.flat];
+      d_orphan_q <= d_orphan_q | tk_all_free[d_q.stage.flat];
     end
   end
 
@@ -702,15 +721,21 @@ module mkc_hn_pipeline
     .index_o  (evict_index)
   );
 
-  assign d_use_free    = d_q.allocate & d_q.match.free_found;
-  assign d_victim      = d_q.allocate & ~d_q.match.free_found & d_q.match.victim_found
+  // An orphan takes no way, snoops nothing and only records the way its line was found in.
+  assign d_orphan      = d_orphan_q | tk_all_free[d_q.stage.flat];
+  assign d_allocate    = d_q.allocate & ~d_orphan_q;
+  assign d_use_free    = d_allocate & d_q.match.free_found;
+  assign d_victim      = d_allocate & ~d_q.match.free_found & d_q.match.victim_found
                        & evict_available;
-  assign d_give_up     = d_q.allocate & ~d_use_free & ~d_victim;
-  assign d_needs_snoop = d_q.snoop_valid | (d_victim & (d_q.victim_entry.presence != '0));
+  assign d_give_up     = d_allocate & ~d_use_free & ~d_victim;
+  assign d_needs_snoop = (d_q.snoop_valid & ~d_orphan_q)
+                       | (d_victim & (d_q.victim_entry.presence != '0));
   assign stall         = d_q.stage.item.valid & d_needs_snoop & ~sn_pl_ready_q;
-  assign d_fire        = d_q.stage.item.valid & ~stall & ~tk_all_free[d_q.stage.flat];
+  assign d_done        = d_q.stage.item.valid & ~stall;
+  assign d_fire        = d_done & ~d_orphan;
   assign d_evict       = d_fire & d_victim;
   assign d_record      = ~d_give_up & (d_q.match.hit | d_use_free | d_victim);
+  assign d_line_record = d_orphan ? d_q.match.hit : d_record;
 
   always_comb begin
     if (d_q.match.hit) begin
