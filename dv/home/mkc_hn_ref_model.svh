@@ -521,6 +521,7 @@ class mkc_hn_ref_model;
 
   function void release_candidate(mkc_hn_ref_txn txn);
     txn.run = null;
+    if (txn.abandoned && !txn.late && txn.is_io()) drop(txn);
   endfunction
 
   // Keeps the candidates for which reason() gives no fault.
@@ -539,7 +540,7 @@ class mkc_hn_ref_model;
       if (reasons[index] != "") release_candidate(run.candidates[index]);
     end
     run.candidates = kept;
-    if (kept.size() == 1 && kept[0].late) run.abandoned = 1;
+    if (kept.size() == 1 && kept[0].abandoned && kept[0].is_io()) run.abandoned = 1;
   endfunction
 
   // A message naming a request fixes the run to that request.
@@ -611,6 +612,7 @@ class mkc_hn_ref_model;
       end
       return run;
     end
+    if (entry.run != null && entry.run.id >= 0 && entry.run.id != id) hand_over(entry.run);
     if (entry.run != null) begin
       bind_id(entry.run, id, what);
       return entry.run;
@@ -622,6 +624,22 @@ class mkc_hn_ref_model;
     run = open_run(line, what);
     bind_id(run, id, what);
     return run;
+  endfunction
+
+  // Another tracker on the line shows that a run shared with a read abandoned at the link
+  // reset was that read's.
+  function void hand_over(mkc_hn_ref_run run);
+    string reasons[$];
+    bit found = 0;
+    foreach (run.candidates[index]) begin
+      mkc_hn_ref_txn txn = run.candidates[index];
+      bit abandoned_read = txn.abandoned && !txn.late && txn.is_io() && !txn.is_io_write();
+      reasons.push_back(abandoned_read ? "" : "not the abandoned read");
+      if (abandoned_read) found = 1;
+    end
+    if (!found || run.candidates.size() < 2) return;
+    narrow(run, reasons, "hand-over");
+    try_end(run);
   endfunction
 
   function void check_id_kind(mkc_hn_ref_run run, int id, string what);
@@ -1073,7 +1091,8 @@ class mkc_hn_ref_model;
       end else if (txn.late) begin
         reasons.push_back(cycle > txn.late_until ? $sformatf(
                           "snoop later than cycle %0d after the link reset", MKC_HN_REF_LATE_LOOKUP) : "");
-      end else if (run.abandoned && txn.op != OP_EVICTION && !txn.is_io_write()) begin
+      end else if ((run.abandoned || txn.abandoned) && txn.op != OP_EVICTION
+                   && !txn.is_io_write()) begin
         reasons.push_back("snoop after the link reset");
       end else reasons.push_back("");
     end
@@ -1696,7 +1715,7 @@ class mkc_hn_ref_model;
       end
       return "";
     end
-    if (run.abandoned) return "memory read after the link reset";
+    if (run.abandoned || txn.abandoned) return "memory read after the link reset";
     case (txn.flow)
       FLOW_SHARED_ALONE, FLOW_SHARED_SHARED, FLOW_SNAPSHOT_MEMORY, FLOW_NO_SNOOP_READ: return "";
       FLOW_UNIQUE_DATA: begin
@@ -2003,6 +2022,11 @@ class mkc_hn_ref_model;
       mkc_hn_ref_run run = txn.run;
       if (txn.port != MKC_HN_REF_IO_PORT || txn.finished) continue;
       if (txn.acked) continue;
+      if (run != null && run.candidates.size() > 1 && !txn.is_io_write()
+          && (run.snooped != 0 || run.read_issued)) begin
+        txn.abandoned = 1;
+        continue;
+      end
       if (run == null || run.candidates.size() != 1 && !txn.is_io_write()
           || run.snooped == 0 && !run.read_issued && !run.completed) begin
         if (run != null) begin
@@ -2111,6 +2135,10 @@ class mkc_hn_ref_model;
     if (!link_reset) return;
     settle_late(1);
     foreach (live[index]) begin
+      mkc_hn_ref_run run = live[index].run;
+      if (live[index].abandoned && run != null && run.candidates.size() > 1
+          && responses_in(run) && (!run.read_issued || run.read_done))
+        continue;
       if (live[index].port == MKC_HN_REF_IO_PORT && !live[index].finished
           && !live[index].refused) begin
         fail($sformatf(
