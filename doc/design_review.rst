@@ -237,8 +237,11 @@ is named as failing.
        goes to the tail of the line's wait chain.
      - ``home_h1_victim_blocked_oneway`` and ``_default`` (this sequence),
        scenario 2 of the message model ``home_message`` (``make model``),
-       and the victim runs and ``race_flight`` runs of the pipeline unit
-       bench
+       the victim runs and ``race_flight`` runs of the pipeline unit
+       bench, and ``home_victim_waiter_default`` and ``_oneway`` (a released
+       waiter's line offered as a victim). The victim check does not yet
+       count a request entering in the decide cycle
+       (``home_evict_every_miss_oneway``, failing, listed)
    * - H2
      - high
      - Eight home trackers and four CPU ports leave three shared trackers
@@ -263,8 +266,9 @@ is named as failing.
        writing the old line when it is dirty.
      - The tracker unit runs ``home_tracker_*`` (the link reset in each
        phase of a snooping write), scenario 1 of ``home_message``, and
-       ``home_h3_link_phases_default`` and ``_small`` at the home's top
-       level (failing, listed)
+       ``home_h3_link_phases_default`` and ``_small`` and the link reset
+       sweeps ``home_link_reset_sweep_default`` and ``_small`` (a write over
+       a dirty line) at the home's top level
    * - H4
      - medium
      - A bridge write is acknowledged and its tag reused. Its memory B then

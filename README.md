@@ -108,12 +108,12 @@ Features, as specified in *Mackerel home interface* (`doc/home_interface.rst`):
 All eight units are in RTL and wired into `mkc_home`, and seven have a testbench of
 their own (the registers are tested through the home's bench). The home's bench has a
 bridge-side requester model, caching agents with small caches, a memory model with random
-latency, errors and poison, the reference model and a coherence checker; 27 of its 44 runs
-pass, among them every directed flow, eviction, error and register test and random traffic
-at three sizes. The system bench (`dv/system/`: the bridge, eight homes, a memory model per
-home, caching agents and a CPU observer) passes its runs and measures the system targets.
-The random runs at the mixed and smallest pool sizes, the link reset, the main reset and
-the timeouts still fail; see the known issues.
+latency, errors and poison, the reference model and a coherence checker; 39 of its 57 runs
+pass, among them every directed flow, eviction, error and register test, the link reset
+sweeps and random traffic at the default and large sizes. The system bench (`dv/system/`:
+the bridge, eight homes, a memory model per home, caching agents and a CPU observer) passes
+its runs and measures the system targets. The random runs at the mixed and smallest pool
+sizes, random link resets, the main reset and the timeouts still fail; see the known issues.
 
 The home's documents are *Mackerel home interface*, *Mackerel home design*
 (`doc/home_design.rst`) and *Home protocol models*.
@@ -162,7 +162,7 @@ Each figure names the make target that measured it.
 | cover points of the test plan | every one hit | 93 of 93 | `make coverage` |
 | properties proved at small sizes | every proof passes | 19 of 19 pass: ordering engine (age, fence, CAM, progress, line ownership), containment hold, top-level commit order and responses (BMC, depths 24, 15 and 17), tags, fabric credits and resend, with their cover runs; listed in *Mackerel-IOCU verification*, section "Formal proofs" | `make formal` |
 | one-line RTL faults of the bridge's mutant table, each run against its named test | 30, at most 2 waived | 31 rows (30 drawn, m035 added by hand): 30 killed, m013 proved equivalent by eqy, none waived; m024 was run alone against `top_fabric_unexpected_write_tag_small`, the other rows in the last CI run |  `make mutants` |
-| one-line RTL faults of the home's mutant table | 30, at most 2 waived | 30 rows drawn; the 6 rows of the units that have joined CI (data buffer, egress, memory port, snoop unit) killed; the rest not yet in CI, see known issues |  `make mutants` |
+| one-line RTL faults of the home's mutant table | 30, at most 2 waived | 30 rows (three redrawn after their lines were rewritten); the 7 rows of the units that have joined CI (data buffer, egress, memory port, snoop unit) killed; the rest not yet in CI, see known issues |  `make mutants` |
 | mutant m013 equivalent to the design (4 write and 4 read trackers, 1 stream) | proof | proved by eqy | `make equiv` |
 | bridge message model (2 streams, 2 slices, 3 write tags, 1 read tag) | no error, no deadlock | 3,328,046 states, no error, 43 s | `make model` |
 | bridge commit pipeline cycle model (1 stream, 3 tags, 1 fence entry) | no error, no deadlock | 453,206 states, no error, 33 s | `make model` |
@@ -177,7 +177,7 @@ Each figure names the make target that measured it.
 | layout of the other six cuts | the same | no result; see known issues | `make pnr` |
 | synthesized netlist of the small configuration against the top-level testbench in Verilator | passes | `top_rand_small` passed before the containment and fabric port rework; not re-run | `make pnr` (`dv/gate/run.sh`) |
 | home: one request per cycle into the pipeline over random sets, no eviction, with every update write | 1 per cycle | 1.000 at every seed run (`home_pipeline_h5_throughput_default`, `_2_default`, deepest bank queue 4 and 5 of 12); 1.000 at the home top level | `make test` (`home_pipeline_h5_throughput_*`, `home_h5_alloc_rate_default`) |
-| home: the home's top-level runs | every run passes | 44 runs: 27 pass (every directed flow, eviction, H1, H5, register, memory error, poison and irq run, and random runs at the default, small and large sizes), 17 fail and are listed | `make test` (`home_*`) |
+| home: the home's top-level runs | every run passes | 57 runs: 39 pass (every directed flow, eviction, H1, H3, H5, register, memory error, poison and irq run, the link reset sweeps, and random runs at the default and large sizes), 18 fail and are listed | `make test` (`home_*`) |
 | system: bridge and eight homes | 0.9 lines per cycle of strict writes, with and without CPU copies, and of reads | strict writes without CPU copies 1.000, with every line held by an agent 0.991, reads over 16 IDs 0.998; the producer-consumer and error runs pass with the CPU observer checking. The write figure above the bridge's own 0.918 has not been cross-checked against the bridge bench | `make test` (`system_*`) |
 
 ## Known issues
@@ -239,19 +239,44 @@ Weaknesses of the bridge found by reasoning or by a probe:
 - `top_rand_errors_drop_mixed` failed from the release until the reference model learned that
   a strict write accepted after a re-enable does not wait for an older write that failed
   before its AW. The release notes had claimed that every run passed.
+- Each fabric receive channel has its own protocol error port, so every unexpected message is
+  counted, but a burst on several channels loses more records at the holding registers than
+  the shared queue did (three channels for two cycles log 4 of 6). Each lost record is counted
+  in `LOG_OVERFLOW`, as the specification allows.
+- Records of one type from different sources (the write and read trackers and the three
+  receive channels) leave their holding registers in turn, so two of them held at once can
+  enter the log out of event order, which the specification does not allow. This was found by
+  reading the RTL, and no run checks it.
 - Row m035 of the bridge's mutant table was added by hand from a probe of the untagged read count, not drawn; the other rows were drawn by `dv/mutants/draw.sh`.
 
 Home node (under construction):
 
-- 17 of the 44 top-level runs of the home fail and are listed with the symptom of their last
+- 18 of the 57 top-level runs of the home fail and are listed with the symptom of their last
   diagnosis: requests refused after the home served them (random runs at the mixed and
-  minimum-pool sizes, H2), evictions while a set has a free way, the link reset (H3, reset
-  runs: stale transactions after the rollback, no I/O credit after an idle link reset), a
-  missing B after a commit that hangs the line (H4), log records after a main reset, and the
-  order of two protocol records injected two cycles apart.
-- `home_pipeline_abandon_2_small` and `_mixed` fail in the pipeline's unit bench after
-  abandoned bridge requests: a request taken without waiting while another is on its line, and
-  a victim whose line has a released waiter that has not re-entered the hazard stage.
+  minimum-pool sizes, H2, and the mid-traffic link reset at the mixed size), evictions while a
+  set has a free way, no I/O credit within the bound after an idle link reset, two data poison
+  events fewer than the model expects for bridge writes whose poisoned data arrived in the
+  cycle before a link reset, a missing B after a commit that hangs the line (H4), log records
+  after a main reset, a protocol record lost among messages injected two cycles apart, and a
+  snoop timeout that the reference model does not model (`home_unique_timeout_unlist_default`).
+- `home_rand_small` fails in the plain `make test` build (an I/O read-snapshot refused after it
+  was served) and `home_evict_every_miss_oneway` fails there too (the eviction of a line a
+  granted bridge write waits on). Both had passed in the instrumented build of `make coverage`,
+  whose random initial state differs.
+- The victim check does not count a request that enters the hazard check in the cycle the
+  decide stage takes its line as the victim, which *Mackerel home interface*, section "Ways and
+  victims", requires; `home_evict_every_miss_oneway` shows it with a bridge write. A mend that
+  counts it passes that run but makes `home_pipeline_abandon_small` fail: a requeued request
+  is not in its line's chain until it re-enters, so a new request can hold the line ahead of
+  it. The victim runs written for a released waiter (`home_victim_waiter_default`,
+  `_oneway`) pass with and without the mends of the victim check, so no port-level run yet
+  shows a released waiter taken as a victim.
+- `home_pipeline_abandon_2_small` fails in the pipeline's unit bench after abandoned bridge
+  requests: a request taken without waiting while another is on its line.
+- Unexpected messages of one type in one cycle now reach the home's registers at once, so
+  every one sets its status bit and counts within the bound, and all but one of them are lost
+  records counted in `LOG_OVERFLOW`; the reference model expects every record and reports
+  those bursts as ordering errors.
 - `home_ref`, the self-test of the home's reference model, fails since the coherence checker
   was changed for the random runs (snoop data held against the copy at the snoop, a store
   after SnpOnce kept as the latest value): five of its legal sequences are rejected. This
@@ -262,13 +287,14 @@ Home node (under construction):
   on the home; the synthesis cuts of the pipeline and the ingress did not finish (Yosys spent
   over 30 minutes in ABC on the hazard CAM, and the ingress's queues and refusal numbers are
   flop arrays over the 4,096-bit memory limit that should move behind the RAM wrapper).
-- Mutants: the home's table of 30 rows is drawn; the rows of the data buffer, egress, memory
-  port and snoop unit (6 rows) run in CI and are killed. Of the others, h007, h009, h021,
-  h022 and h026 (pipeline) and h005 (tracker) were killed in runs by hand; h006 and h010
-  (tracker) survive; h008 (pipeline) hangs its unit bench, which has no cycle bound while it
-  issues requests; h011, h012, h013 to h017 and h023 to h030 have not been run since their
-  units changed or at all; h018 is waived by argument. The pipeline, tracker, ingress and
-  register rows are therefore not yet in CI.
+- Mutants: the home's table has 30 rows. Rows h014, h023 and h024 left it because their lines
+  were rewritten (the ingress's error slot and the refusal list), and h031 to h033 were drawn in
+  their place. The rows of the data buffer, egress, memory port and snoop unit (7 rows) run in
+  CI. Of the others, h007, h009, h021, h022 and h026 (pipeline) and h005 (tracker) were killed
+  in runs by hand; h006 and h010 (tracker) survive; h008 (pipeline) hangs its unit bench, which
+  has no cycle bound while it issues requests; h011, h012, h013, h015 to h017, h025 and h027
+  to h032 have not been run since their units changed or at all; h018 is waived by
+  argument. The pipeline, tracker, ingress and register rows are therefore not yet in CI.
 - Coverage of the home (lines 98.3%, branches 95.6% in `make coverage`) is printed but not yet
   held to the 90% targets, and the home has no formal proofs yet.
 - A clean-clone `.ci/run` now takes about 61 minutes on 8 cores, over the 45-minute
