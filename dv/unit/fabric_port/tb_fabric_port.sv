@@ -1473,6 +1473,18 @@ module tb_fabric_port
     end
   endtask
 
+  // One protocol error on every channel in each of n consecutive cycles
+  task automatic error_burst(int n);
+    for (int k = 0; k < n; k++) begin
+      inject_error(1);
+      inject_error(3);
+      inject_error(4);
+    end
+    foreach (rxq[ch]) begin
+      foreach (rxq[ch][i]) rxq[ch][i].cycle = cycle + 1;
+    end
+  endtask
+
   // DIRECTED: EVERY KIND OF PROTOCOL ERROR, THEN BURSTS ON ALL CHANNELS
   task automatic test_protocol_errors();
     int injected_start = errors_injected;
@@ -1488,25 +1500,9 @@ module tb_fabric_port
       foreach (rxq[ch][i]) rxq[ch][i].cycle = cycle + 1;
     end
     wait_cycles(30);
-    // three back to back on every channel
-    for (int k = 0; k < 3; k++) begin
-      inject_error(1);
-      inject_error(3);
-      inject_error(4);
-    end
-    foreach (rxq[ch]) begin
-      foreach (rxq[ch][i]) rxq[ch][i].cycle = cycle + 1;
-    end
+    error_burst(3);
     wait_cycles(30);
-    // a long burst on every channel
-    for (int k = 0; k < 12; k++) begin
-      inject_error(1);
-      inject_error(3);
-      inject_error(4);
-    end
-    foreach (rxq[ch]) begin
-      foreach (rxq[ch][i]) rxq[ch][i].cycle = cycle + 1;
-    end
+    error_burst(12);
     wait_cycles(40);
     if (errors_injected - injected_start < 60) fail("too few protocol errors sent");
     drain("protocol errors");
