@@ -851,11 +851,11 @@ home's top level.
      - 100.0% (366/366)
      - 100.0% (150/150)
    * - Fabric port
-     - 100.0% (340/340)
-     - 100.0% (114/114)
+     - 100.0% (323/323)
+     - 100.0% (112/112)
    * - Containment
      - 95.3% (301/316)
-     - 100.0% (102/102)
+     - 99.0% (101/102)
    * - Registers
      - 100.0% (118/118)
      - 100.0% (53/53)
@@ -863,17 +863,20 @@ home's top level.
      - 100.0% (72/72)
      - 100.0% (40/40)
    * - Bridge total
-     - 99.1% (1,971/1,988)
-     - 99.7% (797/799)
+     - 99.1% (1,954/1,971)
+     - 99.6% (794/797)
    * - Home node
-     - 98.3% (2,753/2,802)
-     - 95.6% (908/950)
+     - 98.6% (2,805/2,846)
+     - 96.0% (918/956)
 
 The 15 containment lines that no run reaches are the bodies of three constant
 functions that build the source masks of the log lookups. They are evaluated at
 elaboration, so Verilator never counts them as executed. No cover point or
 directed test yet reaches the new cases in which a record is lost for want of a
-line lookup (two events on one lookup within two cycles).
+line lookup (two events on one lookup within two cycles). The containment branch
+that is not reached takes the stream of a read tracker for a protocol error of
+the fabric port, which needs an unexpected message naming a read tag inside the
+tracker range.
 
 Status
 ======

@@ -157,11 +157,11 @@ Each figure names the make target that measured it.
 | strict reads and writes in one stream at once | 0.66 lines per cycle each way | writes 0.700, reads 0.699 | `make test` (`top_mixed_throughput_default`) |
 | commit rate of the ordering engine with every completion present | 1 line per cycle | 1.000 at 8, 32, 64 and 128 write trackers | `make test` (`order_engine_*`) |
 | failing completion at the fabric port to `irq` | 16 cycles | 6 cycles, worst over every failing completion of the 39 runs that print it | `make test` (`RESULT irq_latency_max`) |
-| tests of both blocks | every run passes or is a listed known failure | 275 runs (unit, top level, home, system; 14 configurations): 253 pass, 22 are listed known failures (2 of the bridge, 20 of the home) | `make test` |
-| line and branch coverage of the bridge's RTL, exclusions with reasons | 90% each | lines 99.1% (1,971 of 1,988), branches 99.7% (797 of 799), 2 exclusions; per unit in *Mackerel-IOCU verification*, section "Coverage" | `make coverage` |
+| tests of both blocks | every run passes or is a listed known failure | 288 runs (unit, top level, home, system; 14 configurations): 268 pass, 20 are listed known failures (2 of the bridge, 18 of the home) in the instrumented build; in the plain build `home_rand_small` and `home_evict_every_miss_oneway` fail and `home_rand_tag_reuse_default` passes, each listed | `make coverage` (the runs of `make test`, instrumented), `make test` (home runs) |
+| line and branch coverage of the bridge's RTL, exclusions with reasons | 90% each | lines 99.1% (1,954 of 1,971), branches 99.6% (794 of 797), 2 exclusions; per unit in *Mackerel-IOCU verification*, section "Coverage" | `make coverage` |
 | cover points of the test plan | every one hit | 93 of 93 | `make coverage` |
 | properties proved at small sizes | every proof passes | 19 of 19 pass: ordering engine (age, fence, CAM, progress, line ownership), containment hold, top-level commit order and responses (BMC, depths 24, 15 and 17), tags, fabric credits and resend, with their cover runs; listed in *Mackerel-IOCU verification*, section "Formal proofs" | `make formal` |
-| one-line RTL faults of the bridge's mutant table, each run against its named test | 30, at most 2 waived | 31 rows (30 drawn, m035 added by hand): 30 killed, m013 proved equivalent by eqy, none waived; m024 was run alone against `top_fabric_unexpected_write_tag_small`, the other rows in the last CI run |  `make mutants` |
+| one-line RTL faults of the bridge's mutant table, each run against its named test | 30, at most 2 waived | 31 rows (30 drawn, m035 added by hand): 30 killed, m013 proved equivalent by eqy, none waived |  `make mutants` |
 | one-line RTL faults of the home's mutant table | 30, at most 2 waived | 30 rows (three redrawn after their lines were rewritten); the 7 rows of the units that have joined CI (data buffer, egress, memory port, snoop unit) killed; the rest not yet in CI, see known issues |  `make mutants` |
 | mutant m013 equivalent to the design (4 write and 4 read trackers, 1 stream) | proof | proved by eqy | `make equiv` |
 | bridge message model (2 streams, 2 slices, 3 write tags, 1 read tag) | no error, no deadlock | 3,328,046 states, no error, 43 s | `make model` |
@@ -177,7 +177,7 @@ Each figure names the make target that measured it.
 | layout of the other six cuts | the same | no result; see known issues | `make pnr` |
 | synthesized netlist of the small configuration against the top-level testbench in Verilator | passes | `top_rand_small` passed before the containment and fabric port rework; not re-run | `make pnr` (`dv/gate/run.sh`) |
 | home: one request per cycle into the pipeline over random sets, no eviction, with every update write | 1 per cycle | 1.000 at every seed run (`home_pipeline_h5_throughput_default`, `_2_default`, deepest bank queue 4 and 5 of 12); 1.000 at the home top level | `make test` (`home_pipeline_h5_throughput_*`, `home_h5_alloc_rate_default`) |
-| home: the home's top-level runs | every run passes | 57 runs: 39 pass (every directed flow, eviction, H1, H3, H5, register, memory error, poison and irq run, the link reset sweeps, and random runs at the default and large sizes), 18 fail and are listed | `make test` (`home_*`) |
+| home: the home's top-level runs | every run passes | 57 runs: 39 pass in the plain build and 41 in the instrumented one (every directed flow, eviction, H1, H3, H5, register, memory error, poison and irq run, the link reset sweeps, and random runs at the default and large sizes), the others fail and are listed | `make test` (`home_*`), `make coverage` |
 | system: bridge and eight homes | 0.9 lines per cycle of strict writes, with and without CPU copies, and of reads | strict writes without CPU copies 1.000, with every line held by an agent 0.991, reads over 16 IDs 0.998; the producer-consumer and error runs pass with the CPU observer checking. The write figure above the bridge's own 0.918 has not been cross-checked against the bridge bench | `make test` (`system_*`) |
 
 ## Known issues
@@ -215,9 +215,6 @@ Missed targets and parts not run, bridge:
   been started.
 - The gate-level checks ran before the containment and fabric port rework and have not been
   repeated.
-- The bridge's mutant table has not been run in full since row m024 was given
-  `top_fabric_unexpected_write_tag_small`. That row alone was run and is killed by the
-  test's watchdog.
 - The top-level proofs are bounded: commit order at depth 24, B at 15, R at 17. They rule
   out extra, early and misplaced responses, not a missing one, which the reference model
   checks at the end of every top-level test. Line ownership, tags and credits are proved on
@@ -295,7 +292,7 @@ Home node (under construction):
   has no cycle bound while it issues requests; h011, h012, h013, h015 to h017, h025 and h027
   to h032 have not been run since their units changed or at all; h018 is waived by
   argument. The pipeline, tracker, ingress and register rows are therefore not yet in CI.
-- Coverage of the home (lines 98.3%, branches 95.6% in `make coverage`) is printed but not yet
+- Coverage of the home (lines 98.6%, branches 96.0% in `make coverage`) is printed but not yet
   held to the 90% targets, and the home has no formal proofs yet.
-- A clean-clone `.ci/run` now takes about 61 minutes on 8 cores, over the 45-minute
-  aim, mostly the Verilator builds of the home and system benches.
+- A clean-clone `.ci/run` took 46 minutes (2,785 s) on 8 cores in its last run, over the
+  45-minute aim, mostly the instrumented test run (24 minutes) and the mutants (20 minutes).
