@@ -10,6 +10,8 @@
 //   snooped(agent, line)                                    snoop at the agent's port
 //   snoop_answered(agent, line, kind, shared, data)         snoop response taken
 //   snoop_data(agent, line, data, poison)                   snoop data line complete
+//   listing_kept(agent, line)                               filter still lists an agent that gave the line up
+//   data_lost(line)                                         dirty snoop data dropped after a timeout
 //   memory_written(line, data, mask, no_snoop)              bridge write reached memory
 //   agent_store(agent, line, data, mask)                    store into the agent's copy
 //   agent_load(agent, line, data)                           hit in the agent's copy
@@ -28,6 +30,7 @@ class mkc_hn_coh_line;
   bit                dirty[MKC_HN_REF_MAX_AGENTS];      // copy newer than memory
   bit                releasing[MKC_HN_REF_MAX_AGENTS];  // WriteBack or Evict not yet served
   bit                stale_allowed[MKC_HN_REF_MAX_AGENTS];  // copy predates a no-snoop write
+  bit                listed[MKC_HN_REF_MAX_AGENTS];  // listed after a timed-out snoop, may be snooped in I
   mkc_hn_ref_data_t  copy[MKC_HN_REF_MAX_AGENTS];
   bit                copy_valid[MKC_HN_REF_MAX_AGENTS];
   mkc_hn_ref_data_t  snoop_copy[MKC_HN_REF_MAX_AGENTS];  // copy when the last snoop arrived
@@ -116,6 +119,7 @@ class mkc_hn_coherence;
     entry.copy[agent] = data;
     entry.copy_valid[agent] = data_valid;
     entry.stale_allowed[agent] = 0;
+    entry.listed[agent] = 0;
     check_owners(line);
   endfunction
 
@@ -159,9 +163,10 @@ class mkc_hn_coherence;
 
   function void snooped(int agent, longint line);
     mkc_hn_coh_line entry = line_of(line);
-    if (entry.state[agent] == COH_I && !entry.releasing[agent]) begin
+    if (entry.state[agent] == COH_I && !entry.releasing[agent] && !entry.listed[agent]) begin
       fail($sformatf("line 0x%0h: agent %0d snooped without holding the line", line, agent));
     end
+    entry.listed[agent] = 0;
     entry.snoop_copy[agent]  = entry.copy[agent];
     entry.snoop_dirty[agent] = entry.copy_valid[agent] && entry.dirty[agent];
   endfunction
@@ -213,6 +218,17 @@ class mkc_hn_coherence;
         if (entry.state[agent] != COH_I) entry.stale_allowed[agent] = 1;
       end
     end
+  endfunction
+
+  function void listing_kept(int agent, longint line);
+    mkc_hn_coh_line entry = line_of(line);
+    entry.listed[agent] = 1;
+  endfunction
+
+  // The latest value of the line went with the dropped data, so any value may follow.
+  function void data_lost(longint line);
+    mkc_hn_coh_line entry = line_of(line);
+    entry.committed_known = '0;
   endfunction
 
   // A memory value learned from a read of a line nobody has written yet.

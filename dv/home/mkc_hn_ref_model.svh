@@ -40,6 +40,8 @@
 //   mem_aw(id, addr, len, size, burst)   AW handshake
 //   mem_w(data, strb, last, user)        W handshake
 //   mem_b(id, resp)                      B handshake
+//   mem_valid(arvalid, awvalid)          AR and AW valid, every cycle before the handshakes
+//   register_write(address, data, strobe)   APB write that took effect at the end of the cycle
 //
 //   memory_preload(line, data, poison)   memory contents the testbench set up
 //   allow_poison(line, chunks)           chunks broken in the data buffer by the testbench
@@ -57,6 +59,10 @@ localparam int MKC_HN_REF_IO_PORT = 8;  // port number of the I/O port in log re
 localparam int MKC_HN_REF_MEM_PORT = 9;
 localparam int MKC_HN_REF_EVENT_TYPES = 12;
 localparam int MKC_HN_REF_LATE_LOOKUP = 16;  // last cycle after a link reset for the snoops and read of an earlier lookup
+localparam int MKC_HN_REF_TICK = 256;  // cycles per timeout tick
+localparam int MKC_HN_REF_SNOOP_TIMEOUT = 'h080;
+localparam int MKC_HN_REF_MEM_TIMEOUT = 'h084;
+localparam int MKC_HN_REF_REQ_TIMEOUT = 'h088;
 
 typedef logic [LINE_BITS-1:0] mkc_hn_ref_data_t;
 typedef logic [LINE_BYTES-1:0] mkc_hn_ref_mask_t;
@@ -109,8 +115,41 @@ typedef enum int {
   FLOW_EVICTION
 } mkc_hn_ref_flow_e;
 
+typedef enum int {
+  PHASE_SNOOP,
+  PHASE_MEM,
+  PHASE_REQ
+} mkc_hn_ref_phase_e;
+
 typedef class mkc_hn_coherence;
 typedef class mkc_hn_ref_run;
+typedef class mkc_hn_ref_txn;
+typedef class mkc_hn_ref_burst;
+
+// One timed phase of a tracker. Ending before early never times out, still open after
+// late has timed out, and in between the ports tell.
+class mkc_hn_ref_phase;
+  mkc_hn_ref_phase_e kind;
+  mkc_hn_ref_run     run;
+  mkc_hn_ref_txn     txn;  // requester phases
+  longint            line;
+  longint            start;
+  int                ticks;
+  longint            early;
+  longint            late;
+  longint            closed = -1;
+  bit                fired;
+  bit                free;  // closed inside the window with the outcome unseen
+
+  function bit open();
+    return closed < 0 && !fired;
+  endfunction
+
+  // The timeout may have fired by now, as far as the ports have shown.
+  function bit may_fire(longint cycle);
+    return ticks != 0 && !fired && cycle >= early && (closed < 0 || free);
+  endfunction
+endclass
 
 function automatic mkc_hn_ref_data_t mkc_hn_ref_byte_bits(mkc_hn_ref_mask_t mask);
   mkc_hn_ref_data_t bits = '0;
@@ -177,10 +216,12 @@ class mkc_hn_ref_txn;
   bit               abandoned;
   bit               late;  // abandoned unseen, its lookup's snoops and read may still come
   longint           late_until = -1;
+  mkc_hn_ref_phase  req_phase;
   mkc_hn_ref_run    run;
   // plan, decided from the line's entry when the transaction leads the line
   mkc_hn_ref_flow_e flow;
   bit [7:0]         targets = '0;
+  bit [7:0]         optional = '0;  // agents the filter may or may not still list
   mkc_chi_rxreq_e   snoop_kind;
   int               owner;
   bit               owner_dirty;
@@ -243,6 +284,16 @@ class mkc_hn_ref_run;
   bit                 commit;
   bit                 abandoned;
   bit                 ended;
+  // timeouts
+  mkc_hn_ref_phase    snoop_phase;
+  mkc_hn_ref_phase    read_phase;
+  mkc_hn_ref_phase    write_phase;
+  bit                 timed_out;  // a snoop or memory timeout fired
+  bit                 error_answer;  // what is still to be sent goes out as non-data error
+  bit [7:0]           dropped = '0;  // responses after the snoop timeout
+  bit [7:0]           window = '0;  // responses inside the snoop window, outcome unseen
+  bit [7:0]           late_data = '0;  // agents whose dropped snoop data is still to come
+  int                 late_rows[MKC_HN_REF_MAX_AGENTS];
 
   function mkc_hn_ref_txn txn();
     return candidates.size() > 0 ? candidates[0] : null;
@@ -262,6 +313,7 @@ class mkc_hn_ref_line;
   mkc_hn_ref_mask_t   memory_known = '0;
   mkc_hn_ref_poison_t poison_allowed = '0;  // chunks the testbench broke inside the home
   longint             emptied = -1_000_000;  // last cycle the presence vector became empty
+  bit [7:0]           doubtful = '0;  // unlisted unless a snoop shows otherwise
   mkc_hn_ref_run      run;
   mkc_hn_ref_txn      waiting[$];
   bit                 burst_open;
@@ -276,6 +328,7 @@ class mkc_hn_ref_burst;
   mkc_hn_ref_mask_t written = '0;
   bit             read_failed;
   bit             read_poisoned;
+  mkc_hn_ref_phase phase;
 endclass
 
 class mkc_hn_ref_port;
@@ -307,6 +360,13 @@ class mkc_hn_ref_model;
   int                 possible_count[MKC_HN_REF_EVENT_TYPES];  // may or may not happen
   mkc_hn_ref_record   expected_log[MKC_HN_REF_EVENT_TYPES][$];
   int                 runs_done[int];  // runs that ended, by flow
+
+  int                 timeout_ticks[3] = '{64, 64, 256};  // SNOOP_TIMEOUT, MEM_TIMEOUT, REQ_TIMEOUT
+  mkc_hn_ref_phase    timers[$];  // phases that may still time out
+  longint             ar_since = -1;
+  longint             aw_since = -1;
+  int                 ar_ticks;
+  int                 aw_ticks;
 
   function new(mkc_hn_ref_settings settings = null);
     if (settings == null) settings = new();
@@ -468,6 +528,10 @@ class mkc_hn_ref_model;
         txn.targets = entry.holders;
       end
     endcase
+    txn.optional = '0;
+    if (txn.flow inside {FLOW_UNIQUE_DATA, FLOW_UPGRADE, FLOW_IO_WRITE, FLOW_EVICTION}) begin
+      txn.optional = entry.doubtful & ~entry.holders & (txn.is_io() ? 8'hFF : ~agent_bit(txn.port));
+    end
   endfunction
 
   function bit allocates(mkc_hn_ref_txn txn);
@@ -657,6 +721,10 @@ class mkc_hn_ref_model;
     mkc_hn_ref_txn txn = run.txn();
     if (run.ended) return;
     run.ended = 1;
+    close_phase(run.snoop_phase);
+    close_phase(run.read_phase);
+    close_phase(run.write_phase);
+    if (txn != null) entry.doubtful &= ~(txn.optional & ~run.snooped);
     if (entry.run == run) entry.run = null;
     if (run.id >= 0 && id_runs.exists(run.id) && id_runs[run.id] == run) id_runs.delete(run.id);
     if (txn != null) begin
@@ -692,6 +760,19 @@ class mkc_hn_ref_model;
       if (done) finish(run, 1);
       return;
     end
+    // after a snoop or memory timeout the tracker waits for every late response
+    if (run.timed_out) begin
+      case (txn.flow)
+        FLOW_SHARED_ALONE, FLOW_SHARED_SHARED, FLOW_SHARED_OWNED, FLOW_UNIQUE_DATA, FLOW_UPGRADE:
+        done = run.answered && run.acked;
+        FLOW_WRITE_BACK: done = run.completed;
+        FLOW_SNAPSHOT_OWNED, FLOW_SNAPSHOT_MEMORY, FLOW_NO_SNOOP_READ: done = run.answered;
+        FLOW_IO_WRITE, FLOW_IO_WRITE_NO_SNOOP: done = run.acked && (!write_needed(run) || run.b_done);
+        default: done = 1;
+      endcase
+      if (done && run_quiet(run)) finish(run, 1);
+      return;
+    end
     case (txn.flow)
       FLOW_SHARED_ALONE, FLOW_SHARED_SHARED, FLOW_UNIQUE_DATA, FLOW_UPGRADE:
       done = run.answered && run.acked && (!run.read_issued || run.read_done);
@@ -722,6 +803,7 @@ class mkc_hn_ref_model;
       void'(live.pop_front());
     end
     if (late.size() > 0 && cycle > late[0].late_until) settle_late();
+    if (timers.size() > 0) check_timers();
   endfunction
 
   function void clear();
@@ -735,6 +817,10 @@ class mkc_hn_ref_model;
     coherence.reset();
     link_reset = 0;
     late.delete();
+    timers.delete();
+    timeout_ticks = '{64, 64, 256};
+    ar_since = -1;
+    aw_since = -1;
   endfunction
 
   // The memory keeps its contents across a reset of the home, except the bytes of
@@ -1085,7 +1171,9 @@ class mkc_hn_ref_model;
     foreach (run.candidates[index]) begin
       mkc_hn_ref_txn txn = run.candidates[index];
       if (!txn.is_io() && txn.port == port) reasons.push_back("snoop to the requester");
-      else if (!txn.targets[port]) reasons.push_back("snoop to an agent the flow does not snoop");
+      else if (!txn.targets[port] && !txn.optional[port]) begin
+        reasons.push_back("snoop to an agent the flow does not snoop");
+      end
       else if (txn.snoop_kind != kind) begin
         reasons.push_back($sformatf("the flow sends %s", txn.snoop_kind.name()));
       end else if (txn.late) begin
@@ -1097,13 +1185,34 @@ class mkc_hn_ref_model;
       end else reasons.push_back("");
     end
     narrow(run, reasons, what);
+
+    // an agent a timed-out snoop may have left listed turns out to be listed
+    if (entry.doubtful[port]) begin
+      foreach (run.candidates[index]) begin
+        if (run.candidates[index].optional[port]) run.candidates[index].targets[port] = 1;
+      end
+      entry.holders[port]  = 1;
+      entry.doubtful[port] = 0;
+    end
     if (run.snooped[port]) fail($sformatf("line 0x%0h: second snoop to agent %0d", line, port));
     if (!entry.holders[port]) begin
       fail($sformatf("line 0x%0h: %s, which the filter does not list", line, what));
     end
     run.snooped[port] = 1;
     run.kind_sent[port] = kind;
+    if (run.snoop_phase == null) begin
+      run.snoop_phase = start_phase(PHASE_SNOOP, line, cycle, timeout_ticks[PHASE_SNOOP]);
+      run.snoop_phase.run = run;
+    end
     coherence.snooped(port, line);
+  endfunction
+
+  // The snoop phase ends once every snoop is out and every response and its data are in.
+  function void snoop_progress(mkc_hn_ref_run run);
+    mkc_hn_ref_txn txn = run.txn();
+    if (run.snoop_phase == null || !run.snoop_phase.open() || !responses_in(run)) return;
+    if (txn != null && (run.snooped & txn.targets) != txn.targets) return;
+    close_phase(run.snoop_phase);
   endfunction
 
   // An eviction takes a line with an entry and no transaction, for a request that must
@@ -1170,6 +1279,11 @@ class mkc_hn_ref_model;
     end
     entry = line_of(run.line);
     kind = run.kind_sent[port];
+    if (run.snoop_phase != null && run.snoop_phase.fired) begin
+      late_response(run, port, kind, shared, data);
+      return;
+    end
+    if (run.snoop_phase != null && run.snoop_phase.may_fire(cycle)) run.window[port] = 1;
     run.responded[port] = 1;
     if (kind == CHI_SNP_UNIQUE && shared) begin
       protocol(port, "SnpUnique answered with shared set");
@@ -1206,6 +1320,7 @@ class mkc_hn_ref_model;
       end
       default: if (data) entry.owner_dirty = 1;
     endcase
+    snoop_progress(run);
     try_end(run);
   endfunction
 
@@ -1218,7 +1333,13 @@ class mkc_hn_ref_model;
       protocol(port, $sformatf("snoop data naming tracker %s with none outstanding", id_name(id)));
       return;
     end
-    if (run.data_dropped[port]) return;
+    if (run.data_dropped[port]) begin
+      if (run.late_data[port] && ++run.late_rows[port] >= rows) begin
+        run.late_data[port] = 0;
+        try_end(run);
+      end
+      return;
+    end
     if (header.beat != run.data_rows || header.beat >= rows || header.last != (header.beat == rows - 1)) begin
       protocol(port, "snoop data flit out of order");
       return;
@@ -1235,6 +1356,7 @@ class mkc_hn_ref_model;
     entry.value_known = '1;
     if (run.data_poison != 0) predict(EV_DATA_POISON, port, 0, 0, run.line, 1);
     coherence.snoop_data(port, run.line, run.data);
+    snoop_progress(run);
     try_end(run);
   endfunction
 
@@ -1267,37 +1389,49 @@ class mkc_hn_ref_model;
       fail($sformatf("%s: %s sent twice or beyond the line", txn.describe(), what));
       return;
     end
-    if (run.snooped != txn.targets) begin
-      fail($sformatf(
-           "%s: data sent before every snoop (snooped %b, expected %b)",
-           txn.describe(),
-           run.snooped,
-           txn.targets
-           ));
-    end else if (!responses_in(run)) begin
-      fail($sformatf("%s: data sent before every snoop response", txn.describe()));
+    if (!run.error_answer && header.status == 2 && !read_failed(run, row)) begin
+      mkc_hn_ref_phase phase = timeout_seen(run);
+      if (phase != null) fire(phase);
     end
-    if (run.data_valid) begin
-      expected = data_row(run.data, row);
-      expected_poison = poison_row(run.data_poison, row);
-      status = 0;
-      state = txn.flow == FLOW_UNIQUE_DATA ? CHI_STATE_UD : CHI_STATE_S;
-    end else if (run.read_rows > row) begin
-      expected = data_row(run.read_data, row);
-      expected_poison = poison_row(run.read_poison, row);
-      status = run.read_status[row];
-      state = txn.flow == FLOW_SHARED_ALONE || txn.flow == FLOW_UNIQUE_DATA ? CHI_STATE_UC :
-          CHI_STATE_S;
+    if (run.error_answer) begin
+      error_flit($sformatf("%s: %s", txn.describe(), what), header.status, data, poison);
+      status = 2;
+      state  = 0;
     end else begin
-      fail($sformatf("%s: %s with neither snoop data nor its memory beat", txn.describe(), what));
-      return;
+      settle(run.snoop_phase);
+      settle(run.read_phase);
+      if (run.snooped != txn.targets) begin
+        fail($sformatf(
+             "%s: data sent before every snoop (snooped %b, expected %b)",
+             txn.describe(),
+             run.snooped,
+             txn.targets
+             ));
+      end else if (!responses_in(run)) begin
+        fail($sformatf("%s: data sent before every snoop response", txn.describe()));
+      end
+      if (run.data_valid) begin
+        expected = data_row(run.data, row);
+        expected_poison = poison_row(run.data_poison, row);
+        status = 0;
+        state = txn.flow == FLOW_UNIQUE_DATA ? CHI_STATE_UD : CHI_STATE_S;
+      end else if (run.read_rows > row) begin
+        expected = data_row(run.read_data, row);
+        expected_poison = poison_row(run.read_poison, row);
+        status = run.read_status[row];
+        state = txn.flow == FLOW_SHARED_ALONE || txn.flow == FLOW_UNIQUE_DATA ? CHI_STATE_UC :
+            CHI_STATE_S;
+      end else begin
+        fail($sformatf("%s: %s with neither snoop data nor its memory beat", txn.describe(), what));
+        return;
+      end
+      if (header.status != status) begin
+        fail($sformatf("%s: %s status %0d, expected %0d", txn.describe(), what, header.status, status
+             ));
+      end
+      check_flit($sformatf("%s: %s", txn.describe(), what), txn.line, row, status, data, poison,
+                 expected, expected_poison);
     end
-    if (header.status != status) begin
-      fail($sformatf("%s: %s status %0d, expected %0d", txn.describe(), what, header.status, status
-           ));
-    end
-    check_flit($sformatf("%s: %s", txn.describe(), what), txn.line, row, status, data, poison,
-               expected, expected_poison);
     if (status == 0 && !entry.incoherent) begin
       mkc_hn_ref_mask_t known = entry.value_known & row_bytes(
           row
@@ -1346,6 +1480,7 @@ class mkc_hn_ref_model;
     end
     run.answered = 1;
     txn.answered = 1;
+    void'(start_req_phase(txn));
     if (failed) begin
       drop_holder(entry, txn.port);
       coherence.denied(txn.port, txn.line);
@@ -1410,6 +1545,7 @@ class mkc_hn_ref_model;
     if (run.dbgrant) fail($sformatf("%s: second data-buffer grant", txn.describe()));
     run.dbgrant = 1;
     txn.dbgrant = 1;
+    void'(start_req_phase(txn));
   endfunction
 
   function void cpu_writeback_data(int port, mkc_chi_wdat_t header, mkc_hn_ref_data_t data,
@@ -1430,6 +1566,7 @@ class mkc_hn_ref_model;
     run.wb_poison = run.wb_poison & ~poison_place('1, header.beat)
         | poison_place(poison, header.beat);
     run.wb_rows++;
+    if (run.wb_rows == rows) close_phase(txn.req_phase);
     if (run.wb_rows == rows && run.wb_poison != 0)
       predict(EV_DATA_POISON, port, tag, 1, txn.line, 1);
   endfunction
@@ -1448,27 +1585,53 @@ class mkc_hn_ref_model;
     end
     run = claim(txn, "completion");
     entry = line_of(txn.line);
+    if (!run.error_answer && status == 2 && txn.flow inside {FLOW_UPGRADE, FLOW_WRITE_BACK}
+        && !(run.b_done && run.b_status == 2)) begin
+      mkc_hn_ref_phase phase = timeout_seen(run);
+      if (phase != null) fire(phase);
+    end
     case (txn.flow)
       FLOW_UPGRADE: begin
-        if (run.snooped != txn.targets || !responses_in(run)) begin
-          fail($sformatf("%s: completion before every snoop was answered", txn.describe()));
+        // a non-data error leaves the requester in S
+        if (run.error_answer) begin
+          if (status != 2) begin
+            fail($sformatf(
+                 "%s: completion status %0d after a timeout, expected non-data error",
+                 txn.describe(),
+                 status
+                 ));
+          end
+        end else begin
+          settle(run.snoop_phase);
+          if (run.snooped != txn.targets || !responses_in(run)) begin
+            fail($sformatf("%s: completion before every snoop was answered", txn.describe()));
+          end
+          if (status != 0) fail($sformatf("%s: completion status %0d", txn.describe(), status));
+          entry.holders = agent_bit(txn.port);
+          entry.owner = txn.port;
+          entry.owner_dirty = 0;
+          coherence.upgraded(txn.port, txn.line);
         end
-        if (status != 0) fail($sformatf("%s: completion status %0d", txn.describe(), status));
-        entry.holders = agent_bit(txn.port);
-        entry.owner = txn.port;
-        entry.owner_dirty = 0;
         run.answered = 1;
         txn.answered = 1;
-        coherence.upgraded(txn.port, txn.line);
+        void'(start_req_phase(txn));
       end
       FLOW_WRITE_BACK: begin
-        if (!run.dbgrant || run.wb_rows < rows || !run.write_done || !run.b_done) begin
+        if (run.error_answer) begin
+          if (status != 2) begin
+            fail($sformatf(
+                 "%s: completion status %0d after a timeout, expected non-data error",
+                 txn.describe(),
+                 status
+                 ));
+          end
+        end else if (!run.dbgrant || run.wb_rows < rows || !run.write_done || !run.b_done) begin
           fail($sformatf("%s: completion before the WriteBack data reached memory", txn.describe()
                ));
         end else if (status != run.b_status) begin
           fail($sformatf(
                "%s: completion status %0d, B gave %0d", txn.describe(), status, run.b_status));
-        end
+        end else settle(run.write_phase);
         remove_holder(entry, txn.port);
         coherence.released(txn.port, txn.line, run.wb_rows == rows, run.wb_data);
       end
@@ -1513,6 +1676,7 @@ class mkc_hn_ref_model;
     end
     txn.acked = 1;
     txn.run.acked = 1;
+    close_phase(txn.req_phase);
     forget_tag(txn);
     try_end(txn.run);
   endfunction
@@ -1530,6 +1694,7 @@ class mkc_hn_ref_model;
            ));
     end
     txn.dbgrant = 1;
+    void'(start_req_phase(txn));
   endfunction
 
   function void io_write_data(mkc_fab_wdat_t header, mkc_hn_ref_data_t data, mkc_hn_ref_mask_t mask,
@@ -1549,6 +1714,7 @@ class mkc_hn_ref_model;
     txn.new_poison = txn.new_poison & ~poison_place('1, header.beat)
         | poison_place(poison, header.beat);
     txn.rows_in++;
+    if (txn.rows_in == rows) close_phase(txn.req_phase);
     if (txn.rows_in == rows && txn.new_poison != 0) begin
       predict(EV_DATA_POISON, MKC_HN_REF_IO_PORT, txn.tag, 1, txn.line, 1);
     end
@@ -1565,6 +1731,26 @@ class mkc_hn_ref_model;
     end
     run = claim(txn, "completion");
     entry = line_of(txn.line);
+    if (!run.error_answer && status == 2) begin
+      mkc_hn_ref_phase phase = timeout_seen(run);
+      if (phase != null) fire(phase);
+    end
+    if (run.error_answer) begin
+      // agents that did not answer stay listed
+      if (status != 2) begin
+        fail($sformatf(
+             "%s: completion status %0d after a timeout, expected non-data error",
+             txn.describe(),
+             status
+             ));
+      end
+      run.completed = 1;
+      run.answered = 1;
+      txn.answered = 1;
+      void'(start_req_phase(txn));
+      return;
+    end
+    settle(run.snoop_phase);
     if (txn.rows_in < rows) fail($sformatf("%s: completion before the data is in", txn.describe()));
     if (run.snooped != txn.targets) begin
       fail($sformatf(
@@ -1586,6 +1772,7 @@ class mkc_hn_ref_model;
     run.completed = 1;
     run.answered = 1;
     txn.answered = 1;
+    void'(start_req_phase(txn));
   endfunction
 
   function void io_ack(mkc_fab_ack_t ack);
@@ -1600,6 +1787,7 @@ class mkc_hn_ref_model;
     txn.acked = 1;
     run.acked = 1;
     run.commit = ack.commit;
+    close_phase(txn.req_phase);
     forget_tag(txn);
     try_end(run);
   endfunction
@@ -1626,27 +1814,38 @@ class mkc_hn_ref_model;
       fail($sformatf("%s: %s sent twice or beyond the line", txn.describe(), what));
       return;
     end
-    if (run.snooped != txn.targets || !responses_in(run)) begin
-      fail($sformatf("%s: data sent before the owner's snoop response", txn.describe()));
+    if (!run.error_answer && header.status == 2 && !read_failed(run, row)) begin
+      mkc_hn_ref_phase phase = timeout_seen(run);
+      if (phase != null) fire(phase);
     end
-    if (run.data_valid) begin
-      expected = data_row(run.data, row);
-      expected_poison = poison_row(run.data_poison, row);
-      status = 0;
-    end else if (run.read_rows > row) begin
-      expected = data_row(run.read_data, row);
-      expected_poison = poison_row(run.read_poison, row);
-      status = run.read_status[row];
+    if (run.error_answer) begin
+      error_flit($sformatf("%s: %s", txn.describe(), what), header.status, data, poison);
+      status = 2;
     end else begin
-      fail($sformatf("%s: %s with neither snoop data nor its memory beat", txn.describe(), what));
-      return;
+      settle(run.snoop_phase);
+      settle(run.read_phase);
+      if (run.snooped != txn.targets || !responses_in(run)) begin
+        fail($sformatf("%s: data sent before the owner's snoop response", txn.describe()));
+      end
+      if (run.data_valid) begin
+        expected = data_row(run.data, row);
+        expected_poison = poison_row(run.data_poison, row);
+        status = 0;
+      end else if (run.read_rows > row) begin
+        expected = data_row(run.read_data, row);
+        expected_poison = poison_row(run.read_poison, row);
+        status = run.read_status[row];
+      end else begin
+        fail($sformatf("%s: %s with neither snoop data nor its memory beat", txn.describe(), what));
+        return;
+      end
+      if (header.status != status) begin
+        fail($sformatf("%s: %s status %0d, expected %0d", txn.describe(), what, header.status, status
+             ));
+      end
+      check_flit($sformatf("%s: %s", txn.describe(), what), txn.line, row, status, data, poison,
+                 expected, expected_poison);
     end
-    if (header.status != status) begin
-      fail($sformatf("%s: %s status %0d, expected %0d", txn.describe(), what, header.status, status
-           ));
-    end
-    check_flit($sformatf("%s: %s", txn.describe(), what), txn.line, row, status, data, poison,
-               expected, expected_poison);
     if (status == 0 && txn.flow != FLOW_NO_SNOOP_READ && !entry.incoherent) begin
       mkc_hn_ref_mask_t known = entry.value_known & row_bytes(
           row
@@ -1693,9 +1892,14 @@ class mkc_hn_ref_model;
     record.id = id;
     record.line = line;
     record.run = run;
+    record.phase = start_phase(PHASE_MEM, line, ar_since >= 0 ? ar_since : cycle,
+                               ar_since >= 0 ? ar_ticks : timeout_ticks[PHASE_MEM]);
+    record.phase.run = run;
+    ar_since = -1;
     reads[id].push_back(record);
     entry.burst_open = 1;
     if (run == null) return;
+    run.read_phase = record.phase;
     check_id_kind(run, id, what);
     foreach (run.candidates[index]) begin
       reasons.push_back(read_refusal(run, run.candidates[index]));
@@ -1706,6 +1910,10 @@ class mkc_hn_ref_model;
 
   function string read_refusal(mkc_hn_ref_run run, mkc_hn_ref_txn txn);
     if (run.read_issued) return "second memory read";
+    if (txn.owner >= 0 && run.dropped[txn.owner]
+        && txn.flow inside {FLOW_UNIQUE_DATA, FLOW_SHARED_OWNED, FLOW_SNAPSHOT_OWNED}) begin
+      return "memory read after the owner's snoop timed out";
+    end
     if (txn.late) begin
       if (cycle > txn.late_until) begin
         return $sformatf("memory read later than cycle %0d after the link reset", MKC_HN_REF_LATE_LOOKUP);
@@ -1788,14 +1996,23 @@ class mkc_hn_ref_model;
     if (!last && row < rows - 1) return;
     void'(reads[id].pop_front());
     entry.burst_open = 0;
+    close_phase(record.phase);
     if (record.read_failed)
-      predict(EV_MEM_READ, run_port(run), run_tag(run), run_tagged(run), record.line, 1);
+      response_event(record.phase, EV_MEM_READ, run, record.line);
     if (record.read_poisoned)
-      predict(EV_MEM_POISON, run_port(run), run_tag(run), run_tagged(run), record.line, 1);
+      response_event(record.phase, EV_MEM_POISON, run, record.line);
     if (run != null) begin
       run.read_done = 1;
       try_end(run);
     end
+  endfunction
+
+  // A late response of a timed-out burst is dropped and not logged.
+  function void response_event(mkc_hn_ref_phase phase, mkc_hn_ref_event_e kind, mkc_hn_ref_run run,
+                               longint line);
+    if (phase.fired) return;
+    if (phase.free) possible_count[kind]++;
+    else predict(kind, run_port(run), run_tag(run), run_tagged(run), line, 1);
   endfunction
 
   function int run_port(mkc_hn_ref_run run);
@@ -1829,9 +2046,14 @@ class mkc_hn_ref_model;
     record.line = line;
     record.write = 1;
     record.run = run;
+    record.phase = start_phase(PHASE_MEM, line, aw_since >= 0 ? aw_since : cycle,
+                               aw_since >= 0 ? aw_ticks : timeout_ticks[PHASE_MEM]);
+    record.phase.run = run;
+    aw_since = -1;
     writes.push_back(record);
     entry.burst_open = 1;
     if (run == null) return;
+    run.write_phase = record.phase;
     check_id_kind(run, id, what);
     foreach (run.candidates[index]) begin
       reasons.push_back(write_refusal(run, run.candidates[index]));
@@ -1986,8 +2208,9 @@ class mkc_hn_ref_model;
     entry = line_of(record.line);
     run = record.run;
     entry.burst_open = 0;
+    close_phase(record.phase);
     if (resp >= 2) begin
-      predict(EV_MEM_WRITE, run_port(run), run_tag(run), run_tagged(run), record.line, 1);
+      response_event(record.phase, EV_MEM_WRITE, run, record.line);
       entry.memory_known &= ~record.written;
       entry.value_known &= ~record.written;
     end
@@ -2010,6 +2233,9 @@ class mkc_hn_ref_model;
     link_reset_cycle = cycle;
     port.refusals.delete();
     port.early_grants = 0;
+    foreach (live[index]) begin
+      if (live[index].port == MKC_HN_REF_IO_PORT) close_phase(live[index].req_phase);
+    end
 
     // requests still waiting for their tag's acknowledge had no lookup
     foreach (live[index]) begin
@@ -2146,6 +2372,203 @@ class mkc_hn_ref_model;
       end
     end
     link_reset = 0;
+  endfunction
+
+  // TIMEOUTS
+  function void register_write(int address, logic [31:0] data, logic [3:0] strobe);
+    int          index;
+    logic [15:0] ticks;
+    case (address)
+      MKC_HN_REF_SNOOP_TIMEOUT: index = PHASE_SNOOP;
+      MKC_HN_REF_MEM_TIMEOUT:   index = PHASE_MEM;
+      MKC_HN_REF_REQ_TIMEOUT:   index = PHASE_REQ;
+      default: return;
+    endcase
+    ticks = 16'(timeout_ticks[index]);
+    if (strobe[0]) ticks[7:0] = data[7:0];
+    if (strobe[1]) ticks[15:8] = data[15:8];
+    timeout_ticks[index] = int'(ticks);
+  endfunction
+
+  function void mem_valid(bit arvalid, bit awvalid);
+    if (arvalid && ar_since < 0) begin
+      ar_since = cycle;
+      ar_ticks = timeout_ticks[PHASE_MEM];
+    end
+    if (awvalid && aw_since < 0) begin
+      aw_since = cycle;
+      aw_ticks = timeout_ticks[PHASE_MEM];
+    end
+  endfunction
+
+  function mkc_hn_ref_event_e phase_event(mkc_hn_ref_phase phase);
+    case (phase.kind)
+      PHASE_SNOOP: return EV_SNP_TIMEOUT;
+      PHASE_MEM:   return EV_MEM_TIMEOUT;
+      default:     return EV_REQ_TIMEOUT;
+    endcase
+  endfunction
+
+  function mkc_hn_ref_phase start_phase(mkc_hn_ref_phase_e kind, longint line, longint start,
+                                        int ticks);
+    mkc_hn_ref_phase phase = new();
+    int spread = settings.home_trackers + settings.io_write_trackers + settings.evict_trackers;
+    phase.kind  = kind;
+    phase.line  = line;
+    phase.start = start;
+    phase.ticks = ticks;
+    phase.early = start + longint'(MKC_HN_REF_TICK) * ticks;
+    phase.late  = start + longint'(MKC_HN_REF_TICK) * (ticks + 2) + spread;
+    if (ticks != 0) timers.push_back(phase);
+    return phase;
+  endfunction
+
+  function mkc_hn_ref_phase start_req_phase(mkc_hn_ref_txn txn);
+    mkc_hn_ref_phase phase = start_phase(PHASE_REQ, txn.line, cycle, timeout_ticks[PHASE_REQ]);
+    phase.txn = txn;
+    txn.req_phase = phase;
+    return phase;
+  endfunction
+
+  // Inside the window the outcome stays open until the ports show it.
+  function void close_phase(mkc_hn_ref_phase phase);
+    if (phase == null || !phase.open()) return;
+    phase.closed = cycle;
+    if (phase.ticks != 0 && cycle >= phase.early) begin
+      phase.free = 1;
+      possible_count[phase_event(phase)]++;
+    end
+  endfunction
+
+  // An answer sent as if the phase had not timed out settles a phase closed in the window.
+  function void settle(mkc_hn_ref_phase phase);
+    if (phase == null || !phase.free) return;
+    phase.free = 0;
+    possible_count[phase_event(phase)]--;
+  endfunction
+
+  function void check_timers();
+    mkc_hn_ref_phase kept[$];
+    foreach (timers[index]) begin
+      mkc_hn_ref_phase phase = timers[index];
+      if (!phase.open()) continue;
+      if (cycle > phase.late) begin
+        fire(phase);
+        continue;
+      end
+      kept.push_back(phase);
+    end
+    timers = kept;
+  endfunction
+
+  // The phase of a run that a non-data error, which no failing response explains, shows
+  // to have timed out.
+  function mkc_hn_ref_phase timeout_seen(mkc_hn_ref_run run);
+    if (run.snoop_phase != null && run.snoop_phase.may_fire(cycle)) return run.snoop_phase;
+    if (run.read_phase != null && run.read_phase.may_fire(cycle)) return run.read_phase;
+    if (run.write_phase != null && run.write_phase.may_fire(cycle)) return run.write_phase;
+    return null;
+  endfunction
+
+  function void fire(mkc_hn_ref_phase phase);
+    mkc_hn_ref_run     run = phase.run;
+    mkc_hn_ref_event_e kind = phase_event(phase);
+    if (phase.fired) return;
+    phase.fired = 1;
+    if (phase.free) begin
+      phase.free = 0;
+      possible_count[kind]--;
+    end
+    if (!settings.quiet) begin
+      $display("NOTE: cycle %0d: home model: line 0x%0h: %s timed out", cycle, phase.line,
+               phase.kind.name());
+    end
+    if (phase.kind == PHASE_REQ) begin
+      predict(kind, phase.txn.port, phase.txn.tag, 1, phase.line, 1);
+      return;
+    end
+    predict(kind, run_port(run), run_tag(run), run_tagged(run), phase.line, 1);
+    if (run == null || run.ended) return;
+    run.timed_out = 1;
+    if (!run.answered) run.error_answer = 1;
+    if (phase.kind == PHASE_SNOOP) snoop_timed_out(run, phase);
+  endfunction
+
+  // Missing responses and data are dropped when they come, and their agents stay listed as
+  // they were. Responses inside the window may have come before or after the timeout, so
+  // an agent they removed may still be listed.
+  function void snoop_timed_out(mkc_hn_ref_run run, mkc_hn_ref_phase phase);
+    mkc_hn_ref_line entry = line_of(run.line);
+    mkc_hn_ref_txn  txn = run.txn();
+    int             agent = run.data_agent;
+    for (int other = 0; other < settings.num_cpu_ports; other++) begin
+      if (run.window[other] && !entry.holders[other]) begin
+        entry.doubtful[other] = 1;
+        coherence.listing_kept(other, run.line);
+      end
+    end
+    if (agent >= 0 && !run.data_dropped[agent] && !run.data_valid) begin
+      run.data_dropped[agent] = 1;
+      run.late_data[agent] = 1;
+      run.late_rows[agent] = run.data_rows;
+      if (run.kind_sent[agent] != CHI_SNP_ONCE) lose_value(run.line);
+    end else if (agent >= 0 && run.data_valid && run.error_answer && txn != null
+                 && !(txn.flow inside {FLOW_SHARED_OWNED, FLOW_EVICTION, FLOW_IO_WRITE})) begin
+      lose_value(run.line);
+    end
+
+    // an eviction frees the victim way whatever the agents answered
+    if (txn != null && txn.flow == FLOW_EVICTION) begin
+      if (entry.holders != 0) entry.emptied = cycle;
+      entry.holders  = '0;
+      entry.doubtful = '0;
+      entry.owner    = -1;
+      entry.owner_dirty = 0;
+    end
+  endfunction
+
+  // Dirty data dropped after a timeout leaves the line with no known value.
+  function void lose_value(longint line);
+    mkc_hn_ref_line entry = line_of(line);
+    entry.value_known = '0;
+    coherence.data_lost(line);
+  endfunction
+
+  function void late_response(mkc_hn_ref_run run, int port, mkc_chi_rxreq_e kind, bit shared,
+                              bit data);
+    mkc_hn_ref_line entry = line_of(run.line);
+    run.responded[port] = 1;
+    run.dropped[port] = 1;
+    if (data) begin
+      run.data_announced[port] = 1;
+      run.data_dropped[port] = 1;
+      run.late_data[port] = 1;
+      run.late_rows[port] = 0;
+    end
+    coherence.snoop_answered(port, run.line, kind, shared, data);
+    if (data && kind != CHI_SNP_ONCE) lose_value(run.line);
+    if (entry.holders[port]) coherence.listing_kept(port, run.line);
+    try_end(run);
+  endfunction
+
+  function bit read_failed(mkc_hn_ref_run run, int row);
+    return !run.data_valid && run.read_rows > row && run.read_status[row] == 2;
+  endfunction
+
+  // What a timeout sends is a non-data error with data and poison zero.
+  function void error_flit(string what, int status, mkc_hn_ref_data_t data,
+                           mkc_hn_ref_poison_t poison);
+    if (status != 2) begin
+      fail($sformatf("%s status %0d after a timeout, expected non-data error", what, status));
+    end else if ((data & row_bits()) != '0 || poison_row(poison, 0) != '0) begin
+      fail($sformatf("%s after a timeout carries data or poison", what));
+    end
+  endfunction
+
+  // Nothing the run waits for is still to come.
+  function bit run_quiet(mkc_hn_ref_run run);
+    return run.snooped == run.responded && run.late_data == 0
+        && (!run.read_issued || run.read_done) && (!run.write_issued || run.b_done);
   endfunction
 
   // ERROR LOG

@@ -175,6 +175,7 @@ class mkc_hn_tb_monitor;
 
   // MEMORY PORT
   function void memory_requests(mkc_hn_mem_wires_t mem);
+    ref_model.mem_valid(mem.arvalid, mem.awvalid);
     if (mem.arvalid && mem.arready) begin
       ref_model.mem_ar(int'(mem.arid), mem.araddr, mem.arlen, mem.arsize, mem.arburst);
     end
@@ -193,6 +194,12 @@ class mkc_hn_tb_monitor;
       if (mem.bresp >= 2'd2) mem_errors++;
       ref_model.mem_b(int'(mem.bid), mem.bresp);
     end
+  endfunction
+
+  // A register write, applied after the cycle's messages because it takes effect at the end of
+  // its access cycle.
+  function void register_write(int address, logic [31:0] data, logic [3:0] strobe);
+    ref_model.register_write(address, data, strobe);
   endfunction
 
   // Contents the testbench gave a line before any traffic.

@@ -446,6 +446,9 @@ module tb_home
     sample_ports();
     memory.step(cycle, mem_wires, in_reset);
     monitor.step(cycle, io_wires, cpu_wires, mem_wires, in_reset, link_reset);
+    if (!in_reset && apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr) begin
+      monitor.register_write(int'(apb_paddr), apb_pwdata, apb_pstrb);
+    end
     if (!link_reset && bridge.in_reset_q && !in_reset) link_cycle_one = cycle + 1;
     bridge.step(cycle, io_wires, link_reset);
     foreach (agents[port]) agents[port].step(cycle, cpu_wires[port], in_reset);
