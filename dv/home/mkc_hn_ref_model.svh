@@ -753,7 +753,7 @@ class mkc_hn_ref_model;
     bit done;
     if (run.ended || txn == null || run.candidates.size() != 1) return;
     if (run.abandoned) begin
-      done = responses_in(run) && (!run.read_issued || run.read_done) &&
+      done = responses_in(run) && run.late_data == 0 && (!run.read_issued || run.read_done) &&
           (!run.write_issued || run.b_done);
       if (txn.is_io_write() && !run.acked && run.data_valid && !run.write_issued) done = 0;
       if (txn.late && run.snooped != txn.targets) done = 0;
@@ -1211,7 +1211,7 @@ class mkc_hn_ref_model;
   function void snoop_progress(mkc_hn_ref_run run);
     mkc_hn_ref_txn txn = run.txn();
     if (run.snoop_phase == null || !run.snoop_phase.open() || !responses_in(run)) return;
-    if (txn != null && (run.snooped & txn.targets) != txn.targets) return;
+    if (run.candidates.size() == 1 && (run.snooped & txn.targets) != txn.targets) return;
     close_phase(run.snoop_phase);
   endfunction
 
@@ -2578,9 +2578,25 @@ class mkc_hn_ref_model;
       fail($sformatf("log record of type %0d", record.kind));
       return;
     end
+    // The model learns of a timeout at its late bound or from an answer, so timeout records
+    // are matched by line rather than in order.
+    if (record.kind inside {EV_REQ_TIMEOUT, EV_MEM_TIMEOUT, EV_SNP_TIMEOUT}) begin
+      foreach (expected_log[record.kind][index]) begin
+        if (expected_log[record.kind][index].line == record.line) begin
+          expected_log[record.kind].delete(index);
+          return;
+        end
+      end
+      if (possible_count[record.kind] > 0) begin
+        possible_count[record.kind]--;
+        expected_count[record.kind]++;
+        return;
+      end
+    end
     if (expected_log[record.kind].size() == 0) begin
       if (possible_count[record.kind] > 0) begin
         possible_count[record.kind]--;
+        expected_count[record.kind]++;
         return;
       end
       fail($sformatf(

@@ -162,6 +162,7 @@ task automatic test_h4_timeouts();
   mkc_hn_tb_io_txn  io_txn;
   mkc_hn_tb_chi_txn txn;
   mkc_hn_tb_chi_txn snooper;
+  int               writes;
   int               bound = timeout_bound(1);
   set_timeouts(1, 1, 0);
 
@@ -174,9 +175,14 @@ task automatic test_h4_timeouts();
   wait_cycles(bound);
   expect_true(irq_fatal, "irq_fatal low after a missing B");
   memory.release_line(line_a);
+  writes = memory.aw_count + 1;
   io_txn = bridge.write_line(line_b, FAB_WR_FULL, mkc_hn_random_line(), '1, 0, 0, 3);
+  io_txn.force_commit = 1;
   wait_io(io_txn);
   clear_interrupts();
+
+  // A B held on line_b would hold the line, and the read below behind it, for good.
+  while ((memory.aw_count < writes || !memory.idle()) && !test_done) @(posedge clk);
 
   // missing R: the requester gets a non-data error
   memory.hold_line(line_b);
@@ -199,6 +205,7 @@ task automatic test_h4_timeouts();
     snooper = agents[0].request(line_c, CHI_READ_UNIQUE);
     wait_cycles(bound);
     expect_true(irq_fatal, "irq_fatal low after a missing snoop response");
+    agents[other].stale_listing[line_c] = 1;
     agents[other].snoops_held = 0;
     wait_chi(0, snooper);
     read_line_at(0, line_c, CHI_READ_SHARED);
