@@ -530,7 +530,8 @@ class mkc_hn_ref_model;
     endcase
     txn.optional = '0;
     if (txn.flow inside {FLOW_UNIQUE_DATA, FLOW_UPGRADE, FLOW_IO_WRITE, FLOW_EVICTION}) begin
-      txn.optional = entry.doubtful & ~entry.holders & (txn.is_io() ? 8'hFF : ~agent_bit(txn.port));
+      txn.optional = entry.doubtful & ~entry.holders
+          & (txn.is_io() ? 8'hFF : ~agent_bit(txn.port));
     end
   endfunction
 
@@ -767,7 +768,8 @@ class mkc_hn_ref_model;
         done = run.answered && run.acked;
         FLOW_WRITE_BACK: done = run.completed;
         FLOW_SNAPSHOT_OWNED, FLOW_SNAPSHOT_MEMORY, FLOW_NO_SNOOP_READ: done = run.answered;
-        FLOW_IO_WRITE, FLOW_IO_WRITE_NO_SNOOP: done = run.acked && (!write_needed(run) || run.b_done);
+        FLOW_IO_WRITE, FLOW_IO_WRITE_NO_SNOOP:
+        done = run.acked && (!write_needed(run) || run.b_done);
         default: done = 1;
       endcase
       if (done && run_quiet(run)) finish(run, 1);
@@ -1173,8 +1175,7 @@ class mkc_hn_ref_model;
       if (!txn.is_io() && txn.port == port) reasons.push_back("snoop to the requester");
       else if (!txn.targets[port] && !txn.optional[port]) begin
         reasons.push_back("snoop to an agent the flow does not snoop");
-      end
-      else if (txn.snoop_kind != kind) begin
+      end else if (txn.snoop_kind != kind) begin
         reasons.push_back($sformatf("the flow sends %s", txn.snoop_kind.name()));
       end else if (txn.late) begin
         reasons.push_back(cycle > txn.late_until ? $sformatf(
