@@ -106,20 +106,33 @@ formal:
 # MUTANTS
 # One-line faults from dv/mutants/table.tsv and dv/mutants/home_table.tsv, each applied
 # to a copy of the tree. The home's rows run for the units in dv/mutants/home_units.list.
+# The two blocks run at once, and their reports are printed in turn.
 MUTANT_BLOCKS ?= bridge home
 mutants:
-	@status=0; \
+	@mkdir -p $(BUILD)/mutants; \
+	report=$(abspath $(BUILD))/mutants/report; \
+	rm -f $$report.*; \
 	if [[ " $(MUTANT_BLOCKS) " == *" bridge "* ]]; then \
-	  BUILD=$(abspath $(BUILD)) dv/mutants/run.sh $(MUTANT_ARGS) || status=1; \
+	  { BUILD=$(abspath $(BUILD)) dv/mutants/run.sh $(MUTANT_ARGS); echo $$? > $$report.bridge.status; } \
+	    > $$report.bridge 2>&1 & \
 	fi; \
 	if [[ " $(MUTANT_BLOCKS) " == *" home "* ]]; then \
 	  units=$$(grep -v '^#' dv/mutants/home_units.list | paste -sd, -); \
 	  if [[ -z $$units ]]; then \
-	    echo "mutants home: no unit listed in dv/mutants/home_units.list"; \
+	    echo "mutants home: no unit listed in dv/mutants/home_units.list" > $$report.home; \
+	    echo 0 > $$report.home.status; \
 	  else \
-	    BUILD=$(abspath $(BUILD)) dv/mutants/run.sh --block home --units $$units $(HOME_MUTANT_ARGS) || status=1; \
+	    { BUILD=$(abspath $(BUILD)) dv/mutants/run.sh --block home --units $$units $(HOME_MUTANT_ARGS); \
+	      echo $$? > $$report.home.status; } > $$report.home 2>&1 & \
 	  fi; \
 	fi; \
+	wait; \
+	status=0; \
+	for block in bridge home; do \
+	  [[ -f $$report.$$block ]] || continue; \
+	  cat $$report.$$block; \
+	  [[ $$(cat $$report.$$block.status 2> /dev/null) == 0 ]] || status=1; \
+	done; \
 	exit $$status
 
 # EQUIVALENCE

@@ -42,6 +42,16 @@ if [[ ! -f $table ]]; then
 fi
 mkdir -p "$build"
 
+# COMPILER CACHE
+# The copies compile the same benches as the baseline with one line changed, so
+# their C++ goes through ccache when it is installed. The cache is keyed on the
+# preprocessed source and flags, so a changed model is always recompiled.
+if command -v ccache > /dev/null 2>&1; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-${BUILD:-$root/build}/ccache}
+  export CCACHE_MAXSIZE=${CCACHE_MAXSIZE:-2G}
+fi
+
 # SELECTION
 selected=$(awk -F'\t' -v units=",$units," -v ids=",$ids," '
   NR > 1 && $1 != "" {
@@ -152,6 +162,7 @@ base_failed=""
 for run in $runs; do
   [[ -n ${base_pass[$run]:-} ]] || base_failed+=" $run"
 done
+rm -rf "$build"/base/test/*/obj
 
 # MUTANT
 # Applies one row to a fresh copy of rtl/, dv/ and the Makefile, runs its named
@@ -194,7 +205,7 @@ run_mutant() {
 
   # Two runs at a time per copy, so the default of nproc/2 copies fills the machine.
   JOBS=2 BUILD=$dir/build TESTS="^(${tests//,/|})\$" "$dir/dv/run_tests.sh" > "$dir/run.log" 2>&1
-  rm -rf "$dir"/build/test/*/obj
+  rm -rf "$dir"/build/test/*/obj "$dir"/build/test/*/sim "$dir"/rtl "$dir"/dv "$dir"/Makefile
 
   # A wall-clock time-out or a crash without a failure message is no kill.
   local failed="" broken="" reason="" passed=0 named=0 rc log
@@ -237,7 +248,14 @@ for id in "${!gone_why[@]}"; do
   mkdir -p "$build/$id"
   printf '%s\t%s\t%s\n' "$id" "line gone" "${gone_why[$id]}" > "$build/$id/verdict"
 done
-for id in $located; do
+# Copies of the top-level benches take longest to build, so they start first.
+ordered=$(awk -F'\t' 'NR == FNR { split($0, field, " "); bench[field[1]] = field[2]; next }
+  FILENAME != ARGV[ARGC - 1] { want[$1] = 1; next }
+  FNR > 1 && ($1 in want) {
+    split($9, named, ",")
+    print (bench[named[1]] ~ /^(top|home|system)$/) ? 1 : 0, $1
+  }' <(grep -v '^#' "$root/dv/tests.list") <(echo "$located") "$table" | sort -s -k1,1nr | cut -d' ' -f2)
+for id in $ordered; do
   printf '%s\0%s\0' "$id" "${line_of[$id]}"
 done | xargs -0 -n 2 -P "$jobs" bash -c 'run_mutant "$5" "$6" "$1" "$2" "$3" "$4"' _ \
   "$root" "$table" "$build" "$base_failed"
