@@ -19,7 +19,11 @@ module mkc_hn_pipeline_checker
   input logic                    stall,
   input logic                    d_needs_snoop,
   input logic                    d_valid,
-  input logic                    d_orphan
+  input logic                    d_orphan,
+  input logic                    h_valid,
+  input mkc_line_addr_t          h_line,
+  input logic                    d_evict,
+  input mkc_line_addr_t          d_evict_line
 );
 
   // INGRESS
@@ -109,6 +113,13 @@ module mkc_hn_pipeline_checker
   assert property (p_orphan_silent)
   else $error("the lookup of a freed tracker loaded or snooped");
 
+  // VICTIMS
+  property p_victim_not_entering;
+    @(posedge clk) disable iff (!rst_n) d_evict |-> !(h_valid && h_line == d_evict_line);
+  endproperty
+  assert property (p_victim_not_entering)
+  else $error("victim taken on the line of a request entering the hazard stage");
+
 endmodule
 
 bind mkc_hn_pipeline mkc_hn_pipeline_checker #(
@@ -128,5 +139,9 @@ bind mkc_hn_pipeline mkc_hn_pipeline_checker #(
   .stall                  (stall),
   .d_needs_snoop          (d_needs_snoop),
   .d_valid                (d_q.stage.item.valid),
-  .d_orphan               (d_orphan)
+  .d_orphan               (d_orphan),
+  .h_valid                (h_cur.valid),
+  .h_line                 (h_cur.line_addr),
+  .d_evict                (d_evict),
+  .d_evict_line           (d_victim_line)
 );

@@ -110,7 +110,6 @@ module mkc_hn_hazard_cam
   logic                      tail_unlinked;
   logic                      tail_record;
   mkc_hn_way_t               tail_way;
-  logic                      victim_match;
   logic                      decide_match;
   logic                      h_write;
   logic                      h_write_line;
@@ -200,9 +199,8 @@ module mkc_hn_hazard_cam
   assign tail_freeing  = |(tail_match & free);
   assign tail_unlinked = |(tail_match & unlink_onehot);
 
-  // The eviction entry of this cycle's decide counts as written, and a join behind the decide
-  // item's line copies the record that decide sets now.
-  assign victim_match = d_evict & (h_line == d_evict_line);
+  // A join behind the decide item's line copies the record that decide sets now. Decide never
+  // takes the hazard item's line as its victim, so no join goes behind a new eviction entry.
   assign decide_match = d_done & (h_line == d_line);
   assign h_write      = h_live & h_compare;
 
@@ -211,12 +209,7 @@ module mkc_hn_hazard_cam
     n_pred    = '0;
     n_record  = tail_record;
     n_way     = tail_way;
-    if (victim_match) begin
-      n_waiting = 1'b1;
-      n_pred    = d_evict_flat;
-      n_record  = 1'b1;
-      n_way     = d_way;
-    end else if (tail_hit && !tail_freeing) begin
+    if (tail_hit && !tail_freeing) begin
       n_waiting = 1'b1;
       n_pred    = tail_flat;
     end else if (tail_hit && tail_unlinked && !unlink_pred_freeing) begin
@@ -371,7 +364,7 @@ module mkc_hn_hazard_cam
             pending: 1'b0,
             requeue: 1'b0,
             parked: 1'b0,
-            tail: !victim_match || !h_write,
+            tail: 1'b1,
             pred: '0,
             record: 1'b1,
             hold: 1'b0,

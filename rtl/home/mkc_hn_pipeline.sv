@@ -89,6 +89,10 @@ module mkc_hn_pipeline
     logic                  allocate;       // a miss that needs a new entry
     mkc_hn_sf_entry_t      victim_entry;
     mkc_line_addr_t        victim_line;
+    logic                  next_found;     // the candidate after the victim
+    mkc_hn_way_t           next_way;
+    mkc_hn_sf_entry_t      next_entry;
+    mkc_line_addr_t        next_line;
     logic                  snoop_valid;    // snoop of a hit
     mkc_chi_rxreq_e        snoop_kind;
     mkc_hn_presence_t      snoop_targets;
@@ -197,6 +201,10 @@ module mkc_hn_pipeline
   logic                  m_allocate;
   mkc_hn_sf_entry_t      m_victim_entry;
   mkc_line_addr_t        m_victim_line;
+  logic                  m_next_found;
+  mkc_hn_way_t           m_next_way;
+  mkc_hn_sf_entry_t      m_next_entry;
+  mkc_line_addr_t        m_next_line;
   logic                  m_snoop_valid;
   mkc_chi_rxreq_e        m_snoop_kind;
   mkc_hn_presence_t      m_snoop_targets;
@@ -212,6 +220,11 @@ module mkc_hn_pipeline
   logic                  evict_available;
   logic [EVICT_W-1:0]    evict_index;
   logic                  d_use_free;
+  logic                  d_victim_entering; // a request enters the hazard stage on the victim line
+  logic                  d_victim_found;
+  mkc_hn_way_t           d_victim_way;
+  mkc_hn_sf_entry_t      d_victim_entry;
+  mkc_line_addr_t        d_victim_line;
   logic                  d_victim;
   logic                  d_give_up;
   logic                  d_needs_snoop;
@@ -365,7 +378,7 @@ module mkc_hn_pipeline
     .d_way         (d_way),
     .d_evict       (d_evict),
     .d_evict_flat  (flat_t'(EVICT_BASE) + flat_t'(evict_index)),
-    .d_evict_line  (d_q.victim_line),
+    .d_evict_line  (d_victim_line),
     .d_line        (d_q.stage.item.line_addr),
     .free          (tk_all_free),
     .write_valid   (write_taken),
@@ -678,6 +691,10 @@ module mkc_hn_pipeline
     .allocate        (m_allocate),
     .victim_entry    (m_victim_entry),
     .victim_line     (m_victim_line),
+    .next_found      (m_next_found),
+    .next_way        (m_next_way),
+    .next_entry      (m_next_entry),
+    .next_line       (m_next_line),
     .snoop_valid     (m_snoop_valid),
     .snoop_kind      (m_snoop_kind),
     .snoop_targets   (m_snoop_targets),
@@ -693,6 +710,10 @@ module mkc_hn_pipeline
           allocate: m_allocate,
           victim_entry: m_victim_entry,
           victim_line: m_victim_line,
+          next_found: m_next_found,
+          next_way: m_next_way,
+          next_entry: m_next_entry,
+          next_line: m_next_line,
           snoop_valid: m_snoop_valid,
           snoop_kind: m_snoop_kind,
           snoop_targets: m_snoop_targets,
@@ -723,6 +744,16 @@ module mkc_hn_pipeline
     .index_o  (evict_index)
   );
 
+  // VICTIM OF THE DECIDE CYCLE
+  // A request entering the hazard stage now is not in the compare stage's in-flight test, so
+  // its line is compared with the victim here. Only one way can hold that line, so the next
+  // candidate is free of it.
+  assign d_victim_entering = h_cur.valid & (h_cur.line_addr == d_q.victim_line);
+  assign d_victim_found    = d_victim_entering ? d_q.next_found : d_q.match.victim_found;
+  assign d_victim_way      = d_victim_entering ? d_q.next_way : d_q.match.victim_way;
+  assign d_victim_entry    = d_victim_entering ? d_q.next_entry : d_q.victim_entry;
+  assign d_victim_line     = d_victim_entering ? d_q.next_line : d_q.victim_line;
+
   // A bridge request that reaches decide while the link is down was abandoned before its
   // lookup, so it snoops nothing, takes no way and leaves the filter as it is.
   assign d_dropped     = in_all_link_down & (d_q.stage.item.port == IO_PORT);
@@ -731,11 +762,11 @@ module mkc_hn_pipeline
   assign d_orphan      = d_orphan_q | tk_all_free[d_q.stage.flat];
   assign d_allocate    = d_q.allocate & ~d_orphan_q & ~d_dropped;
   assign d_use_free    = d_allocate & d_q.match.free_found;
-  assign d_victim      = d_allocate & ~d_q.match.free_found & d_q.match.victim_found
+  assign d_victim      = d_allocate & ~d_q.match.free_found & d_victim_found
                        & evict_available;
   assign d_give_up     = d_allocate & ~d_use_free & ~d_victim;
   assign d_needs_snoop = (d_q.snoop_valid & ~d_orphan_q)
-                       | (d_victim & (d_q.victim_entry.presence != '0));
+                       | (d_victim & (d_victim_entry.presence != '0));
   assign stall         = d_q.stage.item.valid & ~d_dropped & d_needs_snoop & ~sn_pl_ready_q;
   assign d_done        = d_q.stage.item.valid & ~stall;
   assign d_fire        = d_done & ~d_dropped & ~d_orphan;
@@ -749,7 +780,7 @@ module mkc_hn_pipeline
     end else if (d_use_free) begin
       d_way = d_q.match.free_way;
     end else begin
-      d_way = d_q.match.victim_way;
+      d_way = d_victim_way;
     end
   end
 
@@ -761,19 +792,19 @@ module mkc_hn_pipeline
           entry: d_q.match.hit ? d_q.hit_entry : '0,
           victim: d_victim,
           evict_index: mkc_hn_index_t'(evict_index),
-          victim_entry: d_victim ? d_q.victim_entry : '0
+          victim_entry: d_victim ? d_victim_entry : '0
       };
 
   always_comb begin
     pl_sn_snoop = '0;
-    if (d_evict && d_q.victim_entry.presence != '0) begin
+    if (d_evict && d_victim_entry.presence != '0) begin
       pl_sn_snoop = '{
           valid: 1'b1,
           kind: CHI_SNP_UNIQUE,
           id: '{kind: HN_KIND_EVICT, index: mkc_hn_index_t'(evict_index)},
-          targets: d_q.victim_entry.presence,
-          exclusive: d_q.victim_entry.exclusive,
-          line_addr: d_q.victim_line
+          targets: d_victim_entry.presence,
+          exclusive: d_victim_entry.exclusive,
+          line_addr: d_victim_line
       };
     end else if (d_fire && d_q.snoop_valid) begin
       pl_sn_snoop = '{
@@ -814,7 +845,7 @@ module mkc_hn_pipeline
     end
   end
 
-  assign pointer_next = (d_q.match.victim_way == mkc_hn_way_t'(SF_WAYS - 1)) ? '0
-                      : WAY_IDX_W'(d_q.match.victim_way) + 1'b1;
+  assign pointer_next = (d_victim_way == mkc_hn_way_t'(SF_WAYS - 1)) ? '0
+                      : WAY_IDX_W'(d_victim_way) + 1'b1;
 
 endmodule

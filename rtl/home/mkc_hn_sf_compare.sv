@@ -28,6 +28,10 @@ module mkc_hn_sf_compare
   output logic                  allocate,
   output mkc_hn_sf_entry_t      victim_entry,
   output mkc_line_addr_t        victim_line,
+  output logic                  next_found,         // the candidate after the victim
+  output mkc_hn_way_t           next_way,
+  output mkc_hn_sf_entry_t      next_entry,
+  output mkc_line_addr_t        next_line,
   output logic                  snoop_valid,
   output mkc_chi_rxreq_e        snoop_kind,
   output mkc_hn_presence_t      snoop_targets,
@@ -49,17 +53,26 @@ module mkc_hn_sf_compare
   way_mask_t               free;
   way_mask_t               candidate;
   way_mask_t               upper;
+  way_mask_t               upper_onehot;
+  way_mask_t               candidate_onehot;
+  way_mask_t               victim_onehot;
+  way_mask_t               second;
+  way_mask_t               second_upper;
   way_mask_t               correctable;
   logic                    hit_found;
   logic                    free_found;
   logic                    upper_found;
   logic                    candidate_found;
+  logic                    second_upper_found;
   logic                    correct_found;
   logic [WAY_IDX_W-1:0]    hit_index;
   logic [WAY_IDX_W-1:0]    free_index;
   logic [WAY_IDX_W-1:0]    upper_index;
   logic [WAY_IDX_W-1:0]    candidate_index;
   logic [WAY_IDX_W-1:0]    victim_index;
+  logic [WAY_IDX_W-1:0]    second_upper_index;
+  logic [WAY_IDX_W-1:0]    second_index;
+  logic [WAY_IDX_W-1:0]    next_index;
   logic [WAY_IDX_W-1:0]    correct_index;
   mkc_hn_presence_t        requester;
   mkc_hn_presence_t        others;
@@ -117,7 +130,7 @@ module mkc_hn_sf_compare
   ) u_upper (
     .req_i    (upper),
     .valid_o  (upper_found),
-    .onehot_o (),
+    .onehot_o (upper_onehot),
     .index_o  (upper_index)
   );
 
@@ -126,11 +139,37 @@ module mkc_hn_sf_compare
   ) u_candidate (
     .req_i    (candidate),
     .valid_o  (candidate_found),
-    .onehot_o (),
+    .onehot_o (candidate_onehot),
     .index_o  (candidate_index)
   );
 
-  assign victim_index = upper_found ? upper_index : candidate_index;
+  assign victim_index  = upper_found ? upper_index : candidate_index;
+  assign victim_onehot = upper_found ? upper_onehot : candidate_onehot;
+
+  // NEXT CANDIDATE
+  // Decide falls back to it when a request enters the hazard stage on the victim line.
+  assign second       = candidate & ~victim_onehot;
+  assign second_upper = upper & ~victim_onehot;
+
+  mkc_find_first #(
+    .N(SF_WAYS)
+  ) u_second_upper (
+    .req_i    (second_upper),
+    .valid_o  (second_upper_found),
+    .onehot_o (),
+    .index_o  (second_upper_index)
+  );
+
+  mkc_find_first #(
+    .N(SF_WAYS)
+  ) u_second (
+    .req_i    (second),
+    .valid_o  (next_found),
+    .onehot_o (),
+    .index_o  (second_index)
+  );
+
+  assign next_index = second_upper_found ? second_upper_index : second_index;
 
   mkc_find_first #(
     .N(SF_WAYS)
@@ -155,6 +194,9 @@ module mkc_hn_sf_compare
   assign hit_entry     = m_entry[hit_index];
   assign victim_entry  = m_entry[victim_index];
   assign victim_line   = {victim_entry.tag[STORED_TAG_W-1:0], line_set};
+  assign next_way      = mkc_hn_way_t'(next_index);
+  assign next_entry    = m_entry[next_index];
+  assign next_line     = {next_entry.tag[STORED_TAG_W-1:0], line_set};
   assign correct_way   = mkc_hn_way_t'(correct_index);
   assign correct_entry = m_entry[correct_index];
 
