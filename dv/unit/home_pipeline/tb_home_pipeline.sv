@@ -139,6 +139,7 @@ module tb_home_pipeline
   longint      stall_from = 0;
   longint      stall_until = 0;
   logic        write_taken_now;
+  logic        taken_now;
   int          race_flat = -1;       // tracker of the request on race_mine
   mkc_line_addr_t race_mine = '1;    // line of the request that must not take the way
   mkc_line_addr_t race_line = '1;    // line whose write or lookup makes the race
@@ -277,11 +278,18 @@ module tb_home_pipeline
     return !g_valid[set][way] && g_reserved[set][way] < 0;
   endfunction
 
-  // A valid way with no hold whose line has no transaction. A request held in the hazard stage
-  // before its check counts, because the compare stage sees its line in flight.
+  // A request taken into the hazard stage in the decide cycle is counted (design review H1).
+  function automatic logic line_entering(mkc_line_addr_t line_addr);
+    return taken_now && in_pl_request_q.line_addr == line_addr;
+  endfunction
+
+  // A valid way with no hold whose line has no transaction, entries written in the same cycle
+  // counted. A request held in the hazard stage before its check counts, because the compare
+  // stage sees its line in flight.
   function automatic logic way_candidate(int set, int way);
     mkc_line_addr_t line_addr = {g_tag[set][way], SET_BITS'(set)};
     if (!g_valid[set][way] || g_reserved[set][way] >= 0) return 1'b0;
+    if (line_entering(line_addr)) return 1'b0;
     for (int t = 0; t < int'(N); t++) begin
       if (tk_state[t] != TK_FREE && tk_line[t] == line_addr) return 1'b0;
     end
@@ -510,7 +518,7 @@ module tb_home_pipeline
                        load.way, set));
       end
       victim_line = {g_tag[set][load.way], SET_BITS'(set)};
-      if (line_busy(victim_line, -1)) begin
+      if (line_busy(victim_line, -1) || line_entering(victim_line)) begin
         fail($sformatf("tracker %0d victim line %h has a transaction", flat, victim_line));
       end
 
@@ -633,7 +641,6 @@ module tb_home_pipeline
   // Loads and give-ups are checked before the cycle's writes and frees, because the decide stage
   // saw the state before them. Allocations come last, because the hazard stage counts this
   // cycle's frees and eviction, and a request can be allocated in the cycle it is taken.
-  logic           taken_now;
   int             taken_flat;
   mkc_line_addr_t trace_line;
 
