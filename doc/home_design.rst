@@ -161,7 +161,8 @@ lowers ``pl_in_ready_q`` one cycle ahead of the slot it gives the waiter.
        to the same set are merged over the corrected ways.
    * - Compare
      - The tags of the valid ways are compared with the line. In parallel the
-       lowest invalid way with no hold and the victim candidate are found.
+       lowest invalid way with no hold, the victim and the candidate after it
+       are found.
    * - Decide
      - The way is chosen, the hold is set, an eviction tracker is taken for a
        victim, and ``pl_tk_load`` and ``pl_sn_snoop`` go out in the same cycle.
@@ -237,9 +238,10 @@ The victim candidate of a set is a valid way that:
 
 * has no hold,
 * has no CAM entry whose way record names it (an entry of the same set is
-  found by comparing set bits, 132 compares of at most 11 bits), and
-* is not the line of a request in the hazard, read or correct stage (four
-  full line compares per way).
+  found by comparing set bits, 132 compares of at most 11 bits),
+* is not the line of a request in the hazard, read or correct stage (three
+  full line compares per way), and
+* is not the line of the request in the hazard stage in the decide cycle.
 
 Two more kinds of way are neither free nor a victim for the item in compare:
 the ways the item ahead in decide takes in this cycle, whose holds are not set
@@ -248,7 +250,7 @@ dropped while the merged entry is stale. The pipeline model of *Home protocol
 models* finds a broken filter or victim rule without either of them, and
 without the in-flight line test or the wait of the queue head below.
 
-Together the three tests find exactly the ways whose line has no transaction,
+Together these tests find exactly the ways whose line has no transaction,
 entries written in the same cycle counted, without comparing every way's line
 against the whole CAM. Among the candidates the pick starts at
 the set's victim pointer, which advances past each victim. A victim taken in
@@ -257,6 +259,14 @@ stages have read. The pointer is an
 approximation of least recently allocated, which *Mackerel home interface*,
 section "Ways and victims", allows. The pointers are held in flops
 (``SF_SETS`` x ``SF_WAY_W`` bits).
+
+The last test is made in decide, because a request entering the hazard stage
+in that cycle was not in flight when the item was in compare. The compare
+stage therefore also finds the candidate after the victim in pointer order,
+and decide compares only the hazard stage line with the victim line. On a
+match decide takes that next candidate, which cannot be on the same line
+because a line occupies at most one way of its set. With no next candidate
+the request gives up as it does with no victim.
 
 The eviction tracker's CAM entry is written with the victim line in the decide
 cycle, so a later request for the victim waits on it. The requester's load
