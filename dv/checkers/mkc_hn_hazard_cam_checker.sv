@@ -11,7 +11,6 @@ module mkc_hn_hazard_cam_checker
     logic         busy;
     logic         waiting;
     logic         pending;
-    logic         requeue;
     logic         parked;
     logic         tail;
     logic [FLAT_W-1:0] pred;
@@ -36,6 +35,11 @@ module mkc_hn_hazard_cam_checker
   input logic                    write_freeing,
   input mkc_line_addr_t          write_line,
   input logic                    d_fire,
+  input logic [FLAT_W-1:0]       d_flat,
+  input logic                    give_up_join,
+  input logic [NUM_TRACKERS-1:0] line_tail,
+  input logic                    line_tail_unlinked,
+  input logic [FLAT_W-1:0]       join_pred,
   input logic                    d_give_up,
   input logic                    d_hold,
   input mkc_hn_way_t             d_way,
@@ -50,14 +54,12 @@ module mkc_hn_hazard_cam_checker
 
   logic [NUM_TRACKERS-1:0] busy;
   logic [NUM_TRACKERS-1:0] waiting;
-  logic [NUM_TRACKERS-1:0] requeue;
   logic [NUM_TRACKERS-1:0] hold;
   mkc_hn_way_t             way [NUM_TRACKERS];
 
   for (genvar e = 0; e < NUM_TRACKERS; e++) begin : g_entry
     assign busy[e]    = entry_q[e].busy;
     assign waiting[e] = entry_q[e].waiting;
-    assign requeue[e] = entry_q[e].requeue;
     assign hold[e]    = entry_q[e].hold;
     assign way[e]     = entry_q[e].way;
   end
@@ -68,6 +70,9 @@ module mkc_hn_hazard_cam_checker
   logic freed_line_q;
   mkc_line_addr_t freed_line_addr_q;
   logic freed_record;
+  logic joined_q;
+  logic join_tail_single;
+  logic [FLAT_W-1:0] joined_flat_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,6 +81,18 @@ module mkc_hn_hazard_cam_checker
     end else begin
       freed_line_q      <= write_valid && write_freeing;
       freed_line_addr_q <= write_line;
+    end
+  end
+
+  assign join_tail_single = $countones({line_tail, line_tail_unlinked}) == 1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      joined_q      <= 1'b0;
+      joined_flat_q <= '0;
+    end else begin
+      joined_q      <= give_up_join;
+      joined_flat_q <= d_flat;
     end
   end
 
@@ -91,8 +108,7 @@ module mkc_hn_hazard_cam_checker
     victim_busy   = 1'b0;
     hold_taken    = 1'b0;
     for (int unsigned e = 0; e < NUM_TRACKERS; e++) begin
-      if (busy[e] && !free[e] && !waiting[e] && !requeue[e] && FLAT_W'(e) != h_flat
-          && line_q[e] == h_line) begin
+      if (busy[e] && !free[e] && !waiting[e] && FLAT_W'(e) != h_flat && line_q[e] == h_line) begin
         second_holder = 1'b1;
       end
       if (busy[e] && !free[e] && line_q[e] == d_evict_line) begin
@@ -146,6 +162,20 @@ module mkc_hn_hazard_cam_checker
   assert property (p_freeing_write_clears_line)
   else $error("way record left on a line after its freeing write");
 
+  // A request that gives up with a successor goes behind exactly one tail of its line, never
+  // behind itself, and waits from the next cycle.
+  property p_give_up_finds_tail;
+    @(posedge clk) disable iff (!rst_n) give_up_join |-> join_tail_single && join_pred != d_flat;
+  endproperty
+  assert property (p_give_up_finds_tail)
+  else $error("request gave up its line with no tail to join");
+
+  property p_give_up_waits;
+    @(posedge clk) disable iff (!rst_n) joined_q |-> busy[joined_flat_q] && waiting[joined_flat_q];
+  endproperty
+  assert property (p_give_up_waits)
+  else $error("request gave up its line and does not wait in the chain");
+
   property p_write_from_busy;
     @(posedge clk) disable iff (!rst_n) write_valid |-> busy[write_flat];
   endproperty
@@ -173,6 +203,11 @@ bind mkc_hn_hazard_cam mkc_hn_hazard_cam_checker #(
   .write_freeing (write_freeing),
   .write_line    (write_line),
   .d_fire        (d_fire),
+  .d_flat        (d_flat),
+  .give_up_join  (give_up_join),
+  .line_tail     (line_tail),
+  .line_tail_unlinked (line_tail_unlinked),
+  .join_pred     (join_pred),
   .d_give_up     (d_give_up),
   .d_hold        (d_hold),
   .d_way         (d_way),

@@ -17,7 +17,6 @@ module mkc_hn_hazard_cam
 
   // HAZARD STAGE
   input  logic                    h_live,          // the hazard item moves on and is not freed
-  input  logic                    h_compare,       // a new request, or one sent behind its waiter
   input  logic                    h_new,
   input  logic [FLAT_W-1:0]       h_flat,
   input  mkc_line_addr_t          h_line,
@@ -63,7 +62,6 @@ module mkc_hn_hazard_cam
   output mkc_hn_op_e              pick_op,
   output mkc_hn_port_t            pick_port,
   output mkc_line_addr_t          pick_line,
-  output logic                    pick_requeue,    // must find the chain's tail again
 
   // STATE
   output logic [NUM_TRACKERS-1:0] busy_q,
@@ -76,12 +74,11 @@ module mkc_hn_hazard_cam
 
   // A busy entry either waits behind pred (waiting), or holds its line. A holder is in the
   // pipeline, has had its lookup, is pending re-entry, or is parked after it gave up with no
-  // waiter behind it. A requeued entry gave its line away and waits to find the tail again.
+  // waiter behind it.
   typedef struct packed {
     logic        busy;
     logic        waiting;
     logic        pending;
-    logic        requeue;
     logic        parked;
     logic        tail;
     flat_t       pred;
@@ -139,6 +136,14 @@ module mkc_hn_hazard_cam
   logic [N-1:0]              pick_onehot;
   logic                      pick_found;
   logic [N-1:0]              give_up_released;
+
+  // GIVE-UP JOIN
+  logic                      give_up_join;    // the decide item goes behind its line's tail
+  logic [N-1:0]              line_tail;
+  flat_t                     line_tail_flat;
+  logic                      line_tail_unlinked;
+  flat_t                     join_pred;
+  logic                      join_behind_decide;
 
   for (genvar e = 0; e < N; e++) begin : g_id
     if (e < HOME_TRACKERS) begin : g_home
@@ -202,7 +207,7 @@ module mkc_hn_hazard_cam
   // A join behind the decide item's line copies the record that decide sets now. Decide never
   // takes the hazard item's line as its victim, so no join goes behind a new eviction entry.
   assign decide_match = d_done & (h_line == d_line);
-  assign h_write      = h_live & h_compare;
+  assign h_write      = h_live & h_new;
 
   always_comb begin
     n_waiting = 1'b0;
@@ -225,9 +230,13 @@ module mkc_hn_hazard_cam
       n_record = d_line_record;
       n_way    = d_way;
     end
+    if (join_behind_decide) begin
+      n_waiting = 1'b1;
+      n_pred    = d_flat;
+    end
   end
 
-  assign h_wait = h_compare & n_waiting;
+  assign h_wait = h_new & n_waiting;
 
   // FREEING WRITES
   // A freeing write clears the record of every entry on its line, waiters included, because a
@@ -260,6 +269,27 @@ module mkc_hn_hazard_cam
   assign decide_has_successor = |successor_of_decide;
   assign give_up_released     = {N{d_fire & d_give_up}} & successor_of_decide;
 
+  // GIVE-UP JOIN
+  // A request that gives up with a waiter behind it joins its line's tail at once, so the line
+  // never has a transaction outside its chain. A waiting tail that is unlinked now hands the
+  // tail to its predecessor, which is never the decide item because that item has a successor.
+  // A request joining the line in this cycle goes behind the decide item.
+  assign give_up_join = d_fire & d_give_up & decide_has_successor;
+
+  always_comb begin
+    line_tail_flat = '0;
+    for (int unsigned e = 0; e < N; e++) begin
+      line_tail[e] = same_line_q[e] & entry_q[e].busy & entry_q[e].tail & ~free[e];
+      if (line_tail[e]) begin
+        line_tail_flat |= flat_t'(e);
+      end
+    end
+  end
+
+  assign line_tail_unlinked = |(same_line_q & unlink_onehot) & unlink_tail;
+  assign join_pred          = line_tail_unlinked ? unlink_pred : line_tail_flat;
+  assign join_behind_decide = give_up_join & decide_match & h_write;
+
   // RELEASE PICK
   // The enable gates the result, not the request vector, to keep it off the pick's path. An
   // entry picked as it frees is dropped in the hazard stage.
@@ -283,14 +313,12 @@ module mkc_hn_hazard_cam
     pick_op      = mkc_hn_op_e'('0);
     pick_port    = '0;
     pick_line    = '0;
-    pick_requeue = 1'b0;
     for (int unsigned e = 0; e < N; e++) begin
       if (pick_onehot[e]) begin
         pick_id |= id_of[e];
         pick_op = mkc_hn_op_e'(pick_op | entry_q[e].op);
         pick_port |= entry_q[e].port;
         pick_line |= line_q[e];
-        pick_requeue |= entry_q[e].requeue;
       end
     end
   end
@@ -351,18 +379,25 @@ module mkc_hn_hazard_cam
         entry_d[e].record = d_record & ~d_give_up;
         entry_d[e].hold   = d_hold & ~d_give_up;
         entry_d[e].way    = d_way;
-        if (d_give_up) begin
-          entry_d[e].requeue = decide_has_successor;
-          entry_d[e].pending = decide_has_successor | retry_now;
-          entry_d[e].parked  = !decide_has_successor & !retry_now;
+        if (give_up_join) begin
+          entry_d[e].waiting = 1'b1;
+          entry_d[e].pending = 1'b0;
+          entry_d[e].parked  = 1'b0;
+          entry_d[e].pred    = join_pred;
+          entry_d[e].tail    = !join_behind_decide;
+        end else if (d_give_up) begin
+          entry_d[e].pending = retry_now;
+          entry_d[e].parked  = !retry_now;
         end
+      end
+      if (give_up_join && join_pred == flat_t'(e)) begin
+        entry_d[e].tail = 1'b0;
       end
       if (evict_create) begin
         entry_d[e] = '{
             busy: 1'b1,
             waiting: 1'b0,
             pending: 1'b0,
-            requeue: 1'b0,
             parked: 1'b0,
             tail: 1'b1,
             pred: '0,
@@ -375,30 +410,26 @@ module mkc_hn_hazard_cam
         line_d[e] = d_evict_line;
       end
 
-      // hazard stage write of a new or requeued request
+      // hazard stage write of a new request
       if (self_h) begin
         entry_d[e].busy    = 1'b1;
         entry_d[e].waiting = n_waiting;
         entry_d[e].pending = 1'b0;
-        entry_d[e].requeue = 1'b0;
         entry_d[e].parked  = 1'b0;
         entry_d[e].tail    = 1'b1;
         entry_d[e].pred    = n_pred;
         entry_d[e].record  = n_record;
         entry_d[e].way     = n_way;
         entry_d[e].hold    = 1'b0;
-        if (h_new) begin
-          entry_d[e].op   = h_op;
-          entry_d[e].port = h_port;
-          line_d[e]       = h_line;
-        end
+        entry_d[e].op      = h_op;
+        entry_d[e].port    = h_port;
+        line_d[e]          = h_line;
       end
 
       if (free[e]) begin
         entry_d[e].busy    = 1'b0;
         entry_d[e].waiting = 1'b0;
         entry_d[e].pending = 1'b0;
-        entry_d[e].requeue = 1'b0;
         entry_d[e].parked  = 1'b0;
         entry_d[e].tail    = 1'b0;
         entry_d[e].record  = 1'b0;

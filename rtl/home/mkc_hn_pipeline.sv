@@ -67,7 +67,6 @@ module mkc_hn_pipeline
   typedef struct packed {
     logic            valid;
     logic            is_new;
-    logic            compare;    // look for the chain's tail
     mkc_hn_tracker_t id;
     flat_t           flat;
     mkc_hn_op_e      op;
@@ -167,7 +166,6 @@ module mkc_hn_pipeline
   mkc_hn_op_e            pick_op;
   mkc_hn_port_t          pick_port;
   mkc_line_addr_t        pick_line;
-  logic                  pick_requeue;
   logic                  pick_taken;
   logic [N-1:0]          busy_q;
 
@@ -288,7 +286,6 @@ module mkc_hn_pipeline
       h_cur = '{
           valid: request_taken,
           is_new: 1'b1,
-          compare: 1'b1,
           id: in_pl_request_q.id,
           flat: flat_of(in_pl_request_q.id),
           op: in_pl_request_q.op,
@@ -319,7 +316,6 @@ module mkc_hn_pipeline
         h_q <= '{
             valid: 1'b1,
             is_new: 1'b0,
-            compare: pick_requeue,
             id: pick_id,
             flat: pick_flat,
             op: pick_op,
@@ -354,7 +350,6 @@ module mkc_hn_pipeline
     .clk           (clk),
     .rst_n         (rst_n),
     .h_live        (h_live),
-    .h_compare     (h_cur.compare),
     .h_new         (h_cur.is_new),
     .h_flat        (h_cur.flat),
     .h_line        (h_cur.line_addr),
@@ -392,7 +387,6 @@ module mkc_hn_pipeline
     .pick_op       (pick_op),
     .pick_port     (pick_port),
     .pick_line     (pick_line),
-    .pick_requeue  (pick_requeue),
     .busy_q        (busy_q),
     .line_q        (pl_all_line_q)
   );
