@@ -200,8 +200,14 @@ successor field.
 
 A request that finds no way and no victim, or a victim but no free eviction
 tracker, gives the line to its successor and goes to the tail of the chain.
-With no successor it re-enters when any tracker frees or any filter write is
-taken, because only those events can make a way qualify.
+Its entry is made a waiter in the decide cycle, so the line never has a
+transaction outside its chain, and it is released like any other waiter. The
+tail is found among the entries that the decide item's line match already
+marks, with no second line compare of the whole CAM. A waiting tail unlinked
+in that cycle hands the tail to its predecessor first, and a new request
+joining the line in that cycle goes behind the request that gave up. With no
+successor the request keeps the line and re-enters when any tracker frees or
+any filter write is taken, because only those events can make a way qualify.
 
 Ways, holds and victims
 -----------------------
