@@ -141,6 +141,7 @@ class mkc_hn_ref_settings;
   int sf_ways = 8;
   int slice_id = 0;
   int free_lag = 16;  // cycles between a visible end point and its tracker counting as free
+  int entry_limit = 0;  // cycles from the port into the hazard check, 0 when traffic leaves it open
   bit quiet;          // count faults without printing them
 endclass
 
@@ -262,6 +263,7 @@ class mkc_hn_ref_line;
   mkc_hn_ref_mask_t   memory_known = '0;
   mkc_hn_ref_poison_t poison_allowed = '0;  // chunks the testbench broke inside the home
   longint             emptied = -1_000_000;  // last cycle the presence vector became empty
+  longint             last_end = -1_000_000;  // end point of the line's last transaction
   mkc_hn_ref_run      run;
   mkc_hn_ref_txn      waiting[$];
   bit                 burst_open;
@@ -659,6 +661,7 @@ class mkc_hn_ref_model;
     run.ended = 1;
     if (entry.run == run) entry.run = null;
     if (run.id >= 0 && id_runs.exists(run.id) && id_runs[run.id] == run) id_runs.delete(run.id);
+    entry.last_end = cycle;
     if (txn != null) begin
       txn.finished = 1;
       txn.ended = cycle;
@@ -1115,9 +1118,14 @@ class mkc_hn_ref_model;
     int set = set_of(line);
     int used = 0;
     bit requester = 0;
+    longint earliest = entry.last_end;  // no earlier cycle can have taken the victim
+    longint first_request = -1;
     if (entry.run != null) begin
       fail($sformatf("line 0x%0h: eviction of a line with a transaction", line));
       return;
+    end
+    if (entry.last_end >= cycle) begin
+      fail($sformatf("line 0x%0h: eviction snoop in the cycle the line's transaction ended", line));
     end
     foreach (entry.waiting[index]) begin
       if (entry.waiting[index].is_io_write() && entry.waiting[index].dbgrant
@@ -1136,10 +1144,15 @@ class mkc_hn_ref_model;
         used++;
       if (other != line) begin
         foreach (candidate.waiting[index]) begin
-          if (allocates(candidate.waiting[index])) requester = 1;
+          mkc_hn_ref_txn waiter = candidate.waiting[index];
+          if (!allocates(waiter)) continue;
+          requester = 1;
+          if (first_request < 0 || waiter.accepted < first_request) first_request = waiter.accepted;
         end
       end
     end
+    if (first_request > earliest) earliest = first_request;
+    if (settings.entry_limit > 0) check_victim_waiters(line, earliest);
     if (used < settings.sf_ways) begin
       fail($sformatf("line 0x%0h: eviction while set %0d has a free way", line, set));
     end
@@ -1154,6 +1167,24 @@ class mkc_hn_ref_model;
     txn.run = run;
     run.candidates.push_back(txn);
     bind_id(run, id, "eviction");
+  endfunction
+
+  // The victim was taken in cycle earliest or later. A request at the port entry_limit cycles
+  // before that was in the hazard check by then, so its line could not be the victim.
+  function void check_victim_waiters(longint line, longint earliest);
+    mkc_hn_ref_line entry = line_of(line);
+    foreach (entry.waiting[index]) begin
+      mkc_hn_ref_txn txn = entry.waiting[index];
+      if (txn.finished || txn.refused || txn.abandoned || !tag_clear(txn)) continue;
+      if (txn.accepted + settings.entry_limit > earliest) continue;
+      fail($sformatf(
+           "line 0x%0h: eviction while %s, at the port in cycle %0d, waits on the line (victim taken in cycle %0d or later)",
+           line,
+           txn.describe(),
+           txn.accepted,
+           earliest
+           ));
+    end
   endfunction
 
   function void cpu_snoop_response(int port, mkc_chi_rsp_t response);

@@ -24,6 +24,7 @@ localparam int WAIT_LIMIT = 20000;
 `include "tb_home_tests_flows.svh"
 `include "tb_home_tests_errors.svh"
 `include "tb_home_tests_resets.svh"
+`include "tb_home_tests_victims.svh"
 
 // TEST SETUP
 // Test defaults are set before the plusargs are read, so a run line can still override them.
@@ -31,6 +32,7 @@ function automatic void configure_test();
   configure_flow_test();
   configure_error_test();
   configure_reset_test();
+  configure_victim_test();
   case (cfg.test)
     "rand": begin
       cfg.io_ops    = 600;
@@ -95,6 +97,10 @@ task automatic run_test();
   end
   if (is_reset_test(cfg.test)) begin
     run_reset_test();
+    return;
+  end
+  if (is_victim_test(cfg.test)) begin
+    run_victim_test();
     return;
   end
   case (cfg.test)
