@@ -1,0 +1,35 @@
+[tasks]
+prove relaxed
+bmc relaxed
+cover relaxed
+strict
+waits
+
+[options]
+prove: mode prove
+prove: depth 8
+bmc: mode bmc
+bmc: depth 20
+strict: mode bmc
+strict: depth 20
+waits: mode bmc
+waits: depth 20
+cover: mode cover
+cover: depth 20
+timeout 900
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+strict: read_slang --no-implicit-memories -G REQUEUE_IN_CHAIN=1 --top mkc_hn_cam_formal mkc_fabric_pkg.sv mkc_home_pkg.sv mkc_find_first.sv mkc_hn_hazard_cam.sv mkc_hn_cam_formal.sv
+waits: read_slang --no-implicit-memories -G REQUEUE_IN_CHAIN=1 -G SHAPE_CHECKS=0 --top mkc_hn_cam_formal mkc_fabric_pkg.sv mkc_home_pkg.sv mkc_find_first.sv mkc_hn_hazard_cam.sv mkc_hn_cam_formal.sv
+relaxed: read_slang --no-implicit-memories --top mkc_hn_cam_formal mkc_fabric_pkg.sv mkc_home_pkg.sv mkc_find_first.sv mkc_hn_hazard_cam.sv mkc_hn_cam_formal.sv
+prep -top mkc_hn_cam_formal
+
+[files]
+../rtl/common/mkc_fabric_pkg.sv
+../rtl/home/mkc_home_pkg.sv
+../rtl/common/mkc_find_first.sv
+../rtl/home/mkc_hn_hazard_cam.sv
+mkc_hn_cam_formal.sv

@@ -1,0 +1,492 @@
+// Formal harness for the home's hazard CAM with models of the pipeline stages and trackers.
+module mkc_hn_cam_formal
+  import mkc_fabric_pkg::*;
+  import mkc_home_pkg::*;
+#(
+  parameter int unsigned HOME_TRACKERS     = 2,
+  parameter int unsigned IO_WRITE_TRACKERS = 1,
+  parameter int unsigned EVICT_TRACKERS    = 1,
+  parameter int unsigned SF_SETS           = 2,
+  parameter int unsigned SF_WAYS           = 2,
+  parameter int unsigned LINES             = 8,     // lines 0 to LINES-1 are used
+  parameter bit          REQUEUE_IN_CHAIN  = 1'b0,  // a requeued entry counts on its line
+  parameter bit          SHAPE_CHECKS      = 1'b1,  // links, holders and tails of every chain
+  localparam int unsigned NUM_TRACKERS     = HOME_TRACKERS + IO_WRITE_TRACKERS + EVICT_TRACKERS,
+  localparam int unsigned FLAT_W           = $clog2(NUM_TRACKERS)
+) (
+  input  logic                    clk,
+  input  logic                    rst_n,
+
+  // INGRESS
+  input  logic                    request_valid,
+  input  logic [FLAT_W-1:0]       request_flat,
+  input  mkc_line_addr_t          request_line,
+  input  mkc_hn_op_e              request_op,
+  input  mkc_hn_port_t            request_port,
+
+  // PIPELINE
+  input  logic                    stall,         // decide waits for the snoop unit
+  input  logic                    bank_full,     // hazard stage waits for its bank
+  input  logic                    dropped,       // bridge item at decide while the link is down
+  input  logic                    needs_way,     // the decide item's opcode allocates on a miss
+  input  logic                    hit,
+  input  mkc_hn_way_t             hit_way,
+  input  logic                    free_found,
+  input  mkc_hn_way_t             free_way,
+  input  logic                    victim_found,
+  input  mkc_hn_way_t             victim_way,
+  input  mkc_line_addr_t          victim_line,
+
+  // TRACKERS
+  input  logic [NUM_TRACKERS-1:0] free,
+  input  logic                    write_valid,
+  input  logic [FLAT_W-1:0]       write_flat,
+  input  logic                    write_freeing
+);
+
+  localparam int unsigned N = NUM_TRACKERS;
+  localparam int unsigned NEW_TRACKERS = HOME_TRACKERS + IO_WRITE_TRACKERS;
+  localparam int unsigned EVICT_BASE = NEW_TRACKERS;
+  localparam int unsigned SET_BITS = $clog2(SF_SETS);
+
+  typedef logic [FLAT_W-1:0] flat_t;
+
+  typedef struct packed {
+    logic           valid;
+    logic           is_new;
+    logic           compare;
+    flat_t          flat;
+    mkc_hn_op_e     op;
+    mkc_hn_port_t   port;
+    mkc_line_addr_t line;
+  } hazard_item_t;
+
+  typedef struct packed {
+    logic           valid;
+    logic           orphan;
+    flat_t          flat;
+    mkc_line_addr_t line;
+  } stage_item_t;
+
+  // RESET
+  logic first_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_n == !first_q);
+  end
+
+  // HAZARD STAGE
+  hazard_item_t h_q;
+  hazard_item_t h_cur;
+  logic         ready_q;
+  logic         h_fire;
+  logic         h_live;
+  logic         h_hold;
+  logic         h_wait;
+  logic         pick_enable;
+  logic         pick_valid;
+  flat_t        pick_flat;
+  mkc_hn_op_e   pick_op;
+  mkc_hn_port_t pick_port;
+  mkc_line_addr_t pick_line;
+  logic         pick_requeue;
+  logic [N-1:0] busy_q;
+  mkc_line_addr_t line_q [N];
+
+  always_comb begin
+    if (h_q.valid) begin
+      h_cur = h_q;
+    end else begin
+      h_cur = '{
+          valid: request_valid & ready_q,
+          is_new: 1'b1,
+          compare: 1'b1,
+          flat: request_flat,
+          op: request_op,
+          port: request_port,
+          line: request_line
+      };
+    end
+  end
+
+  assign h_fire      = h_cur.valid & ~stall & ~bank_full;
+  assign h_live      = h_fire & ~free[h_cur.flat] & (h_cur.is_new | busy_q[h_cur.flat]);
+  assign h_hold      = h_cur.valid & ~h_fire & ~free[h_cur.flat]
+                     & (h_cur.is_new | busy_q[h_cur.flat]);
+  assign pick_enable = ~(h_cur.valid & (stall | bank_full));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h_q     <= '0;
+      ready_q <= 1'b0;
+    end else begin
+      if (h_hold) begin
+        h_q <= h_cur;
+      end else if (pick_valid) begin
+        h_q <= '{
+            valid: 1'b1,
+            is_new: 1'b0,
+            compare: pick_requeue,
+            flat: pick_flat,
+            op: pick_op,
+            port: pick_port,
+            line: pick_line
+        };
+      end else begin
+        h_q.valid <= 1'b0;
+      end
+      ready_q <= ~h_hold & ~pick_valid;
+    end
+  end
+
+  // READ, CORRECT, COMPARE AND DECIDE STAGES
+  stage_item_t r_q;
+  stage_item_t c_q;
+  stage_item_t m_q;
+  stage_item_t d_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r_q <= '0;
+      c_q <= '0;
+      m_q <= '0;
+      d_q <= '0;
+    end else if (!stall) begin
+      r_q <= '{valid: h_live & ~h_wait, orphan: 1'b0, flat: h_cur.flat, line: h_cur.line};
+      c_q <= '{valid: r_q.valid, orphan: r_q.orphan | free[r_q.flat], flat: r_q.flat, line: r_q.line};
+      m_q <= '{valid: c_q.valid, orphan: c_q.orphan | free[c_q.flat], flat: c_q.flat, line: c_q.line};
+      d_q <= '{valid: m_q.valid, orphan: m_q.orphan | free[m_q.flat], flat: m_q.flat, line: m_q.line};
+    end else begin
+      r_q.orphan <= r_q.orphan | free[r_q.flat];
+      c_q.orphan <= c_q.orphan | free[c_q.flat];
+      m_q.orphan <= m_q.orphan | free[m_q.flat];
+      d_q.orphan <= d_q.orphan | free[d_q.flat];
+    end
+  end
+
+  // DECIDE
+  logic        evict_busy_q;
+  logic        d_orphan;
+  logic        d_allocate;
+  logic        d_use_free;
+  logic        d_victim;
+  logic        d_give_up;
+  logic        d_done;
+  logic        d_fire;
+  logic        d_evict;
+  logic        d_record;
+  logic        d_line_record;
+  mkc_hn_way_t d_way;
+
+  assign d_orphan      = d_q.orphan | free[d_q.flat];
+  assign d_allocate    = needs_way & ~hit & ~d_q.orphan & ~dropped;
+  assign d_use_free    = d_allocate & free_found;
+  assign d_victim      = d_allocate & ~free_found & victim_found & ~evict_busy_q;
+  assign d_give_up     = d_allocate & ~d_use_free & ~d_victim;
+  assign d_done        = d_q.valid & ~stall;
+  assign d_fire        = d_done & ~dropped & ~d_orphan;
+  assign d_evict       = d_fire & d_victim;
+  assign d_record      = ~d_give_up & (hit | d_use_free | d_victim);
+  assign d_line_record = d_orphan ? hit : d_record;
+
+  always_comb begin
+    if (hit) begin
+      d_way = hit_way;
+    end else if (d_use_free) begin
+      d_way = free_way;
+    end else begin
+      d_way = victim_way;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evict_busy_q <= 1'b0;
+    end else if (free[EVICT_BASE]) begin
+      evict_busy_q <= 1'b0;
+    end else if (d_evict) begin
+      evict_busy_q <= 1'b1;
+    end
+  end
+
+  // DUT
+  logic [SF_WAYS-1:0] m_hold_mask;
+  logic [SF_WAYS-1:0] m_record_mask;
+  mkc_hn_tracker_t    pick_id;
+
+  mkc_hn_hazard_cam #(
+    .HOME_TRACKERS     (HOME_TRACKERS),
+    .IO_WRITE_TRACKERS (IO_WRITE_TRACKERS),
+    .EVICT_TRACKERS    (EVICT_TRACKERS),
+    .SF_SETS           (SF_SETS),
+    .SF_WAYS           (SF_WAYS)
+  ) u_dut (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .h_live        (h_live),
+    .h_compare     (h_cur.compare),
+    .h_new         (h_cur.is_new),
+    .h_flat        (h_cur.flat),
+    .h_line        (h_cur.line),
+    .h_op          (h_cur.op),
+    .h_port        (h_cur.port),
+    .h_wait        (h_wait),
+    .c_capture     (~stall),
+    .c_line        (c_q.line),
+    .m_hold_mask   (m_hold_mask),
+    .m_record_mask (m_record_mask),
+    .m_capture     (~stall),
+    .m_valid       (m_q.valid),
+    .m_line        (m_q.line),
+    .d_fire        (d_fire),
+    .d_done        (d_done),
+    .d_flat        (d_q.flat),
+    .d_give_up     (d_give_up),
+    .d_record      (d_record),
+    .d_line_record (d_line_record),
+    .d_hold        (d_use_free | d_victim),
+    .d_way         (d_way),
+    .d_evict       (d_evict),
+    .d_evict_flat  (flat_t'(EVICT_BASE)),
+    .d_evict_line  (victim_line),
+    .d_line        (d_q.line),
+    .free          (free),
+    .write_valid   (write_valid),
+    .write_flat    (write_flat),
+    .write_freeing (write_freeing),
+    .write_line    (line_q[write_flat]),
+    .pick_enable   (pick_enable),
+    .pick_valid    (pick_valid),
+    .pick_flat     (pick_flat),
+    .pick_id       (pick_id),
+    .pick_op       (pick_op),
+    .pick_port     (pick_port),
+    .pick_line     (pick_line),
+    .pick_requeue  (pick_requeue),
+    .busy_q        (busy_q),
+    .line_q        (line_q)
+  );
+
+  // ENTRY FIELDS
+  logic [N-1:0] waiting;
+  logic [N-1:0] pending;
+  logic [N-1:0] requeue;
+  logic [N-1:0] parked;
+  logic [N-1:0] tail;
+  flat_t        pred [N];
+  logic [N-1:0] member;       // counts in its line's chain
+  logic [N-1:0] holder;
+  logic [N-1:0] successor;    // some waiter names it as predecessor
+  logic [N-1:0] leads;        // following predecessors reaches a holder
+
+  for (genvar e = 0; e < N; e++) begin : g_entry
+    assign waiting[e] = u_dut.entry_q[e].waiting;
+    assign pending[e] = u_dut.entry_q[e].pending;
+    assign requeue[e] = u_dut.entry_q[e].requeue;
+    assign parked[e]  = u_dut.entry_q[e].parked;
+    assign tail[e]    = u_dut.entry_q[e].tail;
+    assign pred[e]    = u_dut.entry_q[e].pred;
+    assign member[e]  = busy_q[e] & (REQUEUE_IN_CHAIN | ~requeue[e]);
+    assign holder[e]  = member[e] & ~waiting[e];
+  end
+
+  always_comb begin
+    successor = '0;
+    for (int unsigned e = 0; e < N; e++) begin
+      if (busy_q[e] && waiting[e]) begin
+        successor[pred[e]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    leads = holder;
+    for (int unsigned step = 1; step < N; step++) begin
+      for (int unsigned e = 0; e < N; e++) begin
+        leads[e] = holder[e] | (busy_q[e] & waiting[e] & leads[pred[e]]);
+      end
+    end
+  end
+
+  // ENVIRONMENT
+  // The victim line has no transaction other than one freeing now, which is the victim rule
+  // that the mask proof covers.
+  logic victim_line_busy;
+
+  always_comb begin
+    victim_line_busy = 1'b0;
+    for (int unsigned e = 0; e < N; e++) begin
+      victim_line_busy |= busy_q[e] & ~free[e] & (line_q[e] == victim_line);
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      if (request_valid) begin
+        assume (32'(request_flat) < NEW_TRACKERS);
+        assume (!busy_q[request_flat]);
+        assume (request_line < LINES);
+      end
+      assume ((free & ~busy_q) == '0);
+      assume ($countones(free & waiting) <= 1);
+      if (write_valid) begin
+        assume (busy_q[write_flat]);
+      end
+      if (stall) begin
+        assume (d_q.valid && !dropped);
+      end
+      assume (32'(hit_way) < SF_WAYS);
+      assume (32'(free_way) < SF_WAYS);
+      assume (32'(victim_way) < SF_WAYS);
+      if (d_evict) begin
+        assume (victim_line < LINES);
+        assume (victim_line[SET_BITS-1:0] == d_q.line[SET_BITS-1:0]);
+        assume (victim_line != d_q.line);
+        assume (!victim_line_busy);
+      end
+    end
+  end
+
+  // MODEL AGREEMENT
+  // An item in the stages is its entry's holder, and neither pending nor waiting. The hazard
+  // item of a re-entry keeps its requeue bit until it is written.
+  stage_item_t stages [4];
+  logic [N-1:0] staged;       // entries with an item in the stages or the hazard register
+  logic [N-1:0] staged_twice;
+
+  assign stages[0] = r_q;
+  assign stages[1] = c_q;
+  assign stages[2] = m_q;
+  assign stages[3] = d_q;
+
+  always_comb begin
+    staged       = '0;
+    staged_twice = '0;
+    for (int unsigned s = 0; s < 4; s++) begin
+      if (stages[s].valid && !stages[s].orphan) begin
+        staged_twice[stages[s].flat] |= staged[stages[s].flat];
+        staged[stages[s].flat] = 1'b1;
+      end
+    end
+    if (h_q.valid && !h_q.is_new && busy_q[h_q.flat]) begin
+      staged_twice[h_q.flat] |= staged[h_q.flat];
+      staged[h_q.flat] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (!(ready_q && h_q.valid));
+      assert (evict_busy_q == busy_q[EVICT_BASE]);
+      assert (staged_twice == '0);
+      assert ((staged & (waiting | pending | parked)) == '0);
+      assert ((busy_q & waiting & (requeue | pending | parked)) == '0);
+      assert ((busy_q & requeue & ~pending & ~staged) == '0);
+      assert ((busy_q & parked & (pending | requeue)) == '0);
+      assert (!staged[EVICT_BASE]);
+      assert (!(waiting[EVICT_BASE] || pending[EVICT_BASE] || parked[EVICT_BASE]));
+      for (int unsigned s = 0; s < 4; s++) begin
+        if (stages[s].valid && !stages[s].orphan) begin
+          assert (busy_q[stages[s].flat]);
+          assert (!requeue[stages[s].flat]);
+          assert (line_q[stages[s].flat] == stages[s].line);
+        end
+      end
+      if (h_q.valid && h_q.is_new) begin
+        assert (h_q.compare);
+        assert (!busy_q[h_q.flat]);
+        assert (32'(h_q.flat) < NEW_TRACKERS);
+      end
+      if (h_q.valid && !h_q.is_new && busy_q[h_q.flat]) begin
+        assert (requeue[h_q.flat] == h_q.compare);
+        assert (line_q[h_q.flat] == h_q.line);
+      end
+    end
+  end
+
+  // CHAINS
+  logic new_on_busy_line;
+  logic [FLAT_W:0] tails_on_line [N];
+
+  always_comb begin
+    for (int unsigned e = 0; e < N; e++) begin
+      tails_on_line[e] = '0;
+      for (int unsigned f = 0; f < N; f++) begin
+        tails_on_line[e] += (FLAT_W + 1)'(member[f] & tail[f] & (line_q[f] == line_q[e]));
+      end
+    end
+  end
+
+  always_comb begin
+    new_on_busy_line = 1'b0;
+    for (int unsigned e = 0; e < N; e++) begin
+      new_on_busy_line |= member[e] & ~free[e] & (line_q[e] == h_cur.line)
+                        & (flat_t'(e) != h_cur.flat);
+    end
+  end
+
+  always_comb begin
+    if (rst_n && SHAPE_CHECKS) begin
+      for (int unsigned e = 0; e < N; e++) begin
+        if (busy_q[e] && waiting[e]) begin
+          assert (pred[e] != flat_t'(e));
+          assert (member[pred[e]]);
+          assert (line_q[pred[e]] == line_q[e]);
+        end
+        if (busy_q[e]) begin
+          assert (leads[e] || (!member[e]));
+        end
+        if (member[e]) begin
+          assert (tail[e] == !successor[e]);
+          assert (tails_on_line[e] == 1);
+        end else begin
+          assert (!tail[e]);
+          assert (!successor[e]);
+        end
+        for (int unsigned f = e + 1; f < N; f++) begin
+          if (holder[e] && holder[f]) begin
+            assert (line_q[e] != line_q[f]);
+          end
+          if (busy_q[e] && waiting[e] && busy_q[f] && waiting[f]) begin
+            assert (pred[e] != pred[f]);
+          end
+        end
+      end
+    end
+  end
+
+  // A new request on a line with a transaction joins the tail of its chain.
+  always_comb begin
+    if (rst_n) begin
+      if (h_live && h_cur.is_new && new_on_busy_line) begin
+        assert (h_wait);
+      end
+    end
+  end
+
+  // REACHABILITY
+  logic [N-1:0] waiter_behind_waiter;
+
+  always_comb begin
+    for (int unsigned e = 0; e < N; e++) begin
+      waiter_behind_waiter[e] = busy_q[e] & waiting[e] & waiting[pred[e]];
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (waiter_behind_waiter != '0);
+      cover (d_fire && d_give_up && u_dut.decide_has_successor);
+      cover (u_dut.unlink_valid && u_dut.unlink_pred_freeing);
+      cover (u_dut.unlink_valid && h_wait && u_dut.tail_unlinked);
+      cover (d_evict && h_wait && u_dut.victim_match);
+      cover (h_live && !h_cur.is_new && h_cur.compare && h_wait);
+      cover (h_live && h_cur.is_new && !h_wait && (requeue & busy_q) != '0);
+    end
+  end
+
+endmodule
