@@ -6,11 +6,12 @@ module mkc_hn_cam_formal
   parameter int unsigned HOME_TRACKERS     = 2,
   parameter int unsigned IO_WRITE_TRACKERS = 1,
   parameter int unsigned EVICT_TRACKERS    = 1,
-  parameter int unsigned SF_SETS           = 2,
+  parameter int unsigned SF_SETS           = 4,
   parameter int unsigned SF_WAYS           = 2,
-  parameter int unsigned LINES             = 8,     // lines 0 to LINES-1 are used
+  parameter int unsigned LINES             = 12,    // lines 0 to LINES-1 are used
   parameter bit          REQUEUE_IN_CHAIN  = 1'b0,  // a requeued entry counts on its line
   parameter bit          SHAPE_CHECKS      = 1'b1,  // links, holders and tails of every chain
+  parameter bit          FILTER_MODEL      = 1'b0,  // decide takes the lookup of a filter model
   localparam int unsigned NUM_TRACKERS     = HOME_TRACKERS + IO_WRITE_TRACKERS + EVICT_TRACKERS,
   localparam int unsigned FLAT_W           = $clog2(NUM_TRACKERS)
 ) (
@@ -36,6 +37,7 @@ module mkc_hn_cam_formal
   input  logic                    victim_found,
   input  mkc_hn_way_t             victim_way,
   input  mkc_line_addr_t          victim_line,
+  input  logic [SF_WAY_W-1:0]     pointer,       // the set's victim pointer
 
   // TRACKERS
   input  logic [NUM_TRACKERS-1:0] free,
@@ -65,6 +67,7 @@ module mkc_hn_cam_formal
     logic           valid;
     logic           orphan;
     flat_t          flat;
+    mkc_hn_op_e     op;
     mkc_line_addr_t line;
   } stage_item_t;
 
@@ -156,10 +159,19 @@ module mkc_hn_cam_formal
       m_q <= '0;
       d_q <= '0;
     end else if (!stall) begin
-      r_q <= '{valid: h_live & ~h_wait, orphan: 1'b0, flat: h_cur.flat, line: h_cur.line};
-      c_q <= '{valid: r_q.valid, orphan: r_q.orphan | free[r_q.flat], flat: r_q.flat, line: r_q.line};
-      m_q <= '{valid: c_q.valid, orphan: c_q.orphan | free[c_q.flat], flat: c_q.flat, line: c_q.line};
-      d_q <= '{valid: m_q.valid, orphan: m_q.orphan | free[m_q.flat], flat: m_q.flat, line: m_q.line};
+      r_q <= '{
+          valid: h_live & ~h_wait,
+          orphan: 1'b0,
+          flat: h_cur.flat,
+          op: h_cur.op,
+          line: h_cur.line
+      };
+      c_q <= r_q;
+      m_q <= c_q;
+      d_q <= m_q;
+      c_q.orphan <= r_q.orphan | free[r_q.flat];
+      m_q.orphan <= c_q.orphan | free[c_q.flat];
+      d_q.orphan <= m_q.orphan | free[m_q.flat];
     end else begin
       r_q.orphan <= r_q.orphan | free[r_q.flat];
       c_q.orphan <= c_q.orphan | free[c_q.flat];
@@ -169,6 +181,10 @@ module mkc_hn_cam_formal
   end
 
   // DECIDE
+  // The lookup result is either free, or taken from the filter model below.
+  mkc_hn_pl_match_t dec_match;
+  logic             dec_allocate;
+  mkc_line_addr_t   dec_victim_line;
   logic        evict_busy_q;
   logic        d_orphan;
   logic        d_allocate;
@@ -183,23 +199,23 @@ module mkc_hn_cam_formal
   mkc_hn_way_t d_way;
 
   assign d_orphan      = d_q.orphan | free[d_q.flat];
-  assign d_allocate    = needs_way & ~hit & ~d_q.orphan & ~dropped;
-  assign d_use_free    = d_allocate & free_found;
-  assign d_victim      = d_allocate & ~free_found & victim_found & ~evict_busy_q;
+  assign d_allocate    = dec_allocate & ~d_q.orphan & ~dropped;
+  assign d_use_free    = d_allocate & dec_match.free_found;
+  assign d_victim      = d_allocate & ~dec_match.free_found & dec_match.victim_found & ~evict_busy_q;
   assign d_give_up     = d_allocate & ~d_use_free & ~d_victim;
   assign d_done        = d_q.valid & ~stall;
   assign d_fire        = d_done & ~dropped & ~d_orphan;
   assign d_evict       = d_fire & d_victim;
-  assign d_record      = ~d_give_up & (hit | d_use_free | d_victim);
-  assign d_line_record = d_orphan ? hit : d_record;
+  assign d_record      = ~d_give_up & (dec_match.hit | d_use_free | d_victim);
+  assign d_line_record = d_orphan ? dec_match.hit : d_record;
 
   always_comb begin
-    if (hit) begin
-      d_way = hit_way;
+    if (dec_match.hit) begin
+      d_way = dec_match.hit_way;
     end else if (d_use_free) begin
-      d_way = free_way;
+      d_way = dec_match.free_way;
     end else begin
-      d_way = victim_way;
+      d_way = dec_match.victim_way;
     end
   end
 
@@ -252,7 +268,7 @@ module mkc_hn_cam_formal
     .d_way         (d_way),
     .d_evict       (d_evict),
     .d_evict_flat  (flat_t'(EVICT_BASE)),
-    .d_evict_line  (victim_line),
+    .d_evict_line  (dec_victim_line),
     .d_line        (d_q.line),
     .free          (free),
     .write_valid   (write_valid),
@@ -320,7 +336,7 @@ module mkc_hn_cam_formal
   always_comb begin
     victim_line_busy = 1'b0;
     for (int unsigned e = 0; e < N; e++) begin
-      victim_line_busy |= busy_q[e] & ~free[e] & (line_q[e] == victim_line);
+      victim_line_busy |= busy_q[e] & ~free[e] & (line_q[e] == dec_victim_line);
     end
   end
 
@@ -339,14 +355,256 @@ module mkc_hn_cam_formal
       if (stall) begin
         assume (d_q.valid && !dropped);
       end
-      assume (32'(hit_way) < SF_WAYS);
-      assume (32'(free_way) < SF_WAYS);
-      assume (32'(victim_way) < SF_WAYS);
+    end
+  end
+
+  if (!FILTER_MODEL) begin : g_free_lookup
+    assign dec_match = '{
+        hit: hit,
+        hit_way: hit_way,
+        free_found: free_found,
+        free_way: free_way,
+        victim_found: victim_found,
+        victim_way: victim_way,
+        corrected: 1'b0,
+        uncorrectable: 1'b0
+    };
+    assign dec_allocate    = needs_way & ~hit;
+    assign dec_victim_line = victim_line;
+
+    always_comb begin
+      if (rst_n) begin
+        assume (32'(hit_way) < SF_WAYS);
+        assume (32'(free_way) < SF_WAYS);
+        assume (32'(victim_way) < SF_WAYS);
+        if (d_evict) begin
+          assume (victim_line < LINES);
+          assume (victim_line[SET_BITS-1:0] == d_q.line[SET_BITS-1:0]);
+          assume (victim_line != d_q.line);
+          assume (!victim_line_busy);
+        end
+      end
+    end
+  end else begin : g_filter
+    // FILTER MODEL
+    // Queued writes are forwarded to a lookup, so the model holds the filter with every taken
+    // write applied. A tracker makes at most one write, to the way its line was found in or
+    // given at decide.
+    typedef logic [SET_BITS-1:0] set_t;
+
+    logic [SF_WAYS-1:0] filter_valid_q [SF_SETS];
+    mkc_line_addr_t     filter_line_q [SF_SETS][SF_WAYS];
+    logic [N-1:0]       loaded_q;
+    mkc_hn_way_t        loaded_way_q [N];
+    logic [N-1:0]       evict_wait_q;      // the victim's requester waits for the invalidation
+    logic               evict_written_q;
+    set_t               c_set;
+    set_t               m_set;
+    set_t               d_set;
+    set_t               write_set;
+    mkc_hn_way_t        write_way;
+    mkc_hn_sf_entry_t   c_entry [SF_WAYS];
+    mkc_hn_sf_entry_t   m_entry_q [SF_WAYS];
+    logic [SF_WAYS-1:0] c_write_mask;
+    logic [SF_WAYS-1:0] m_write_mask;
+    logic [SF_WAYS-1:0] m_dirty_q;
+    logic [SF_WAYS-1:0] decide_ways;
+    logic [SF_WAYS-1:0] m_exclude;
+    mkc_line_addr_t     flight_line [3];
+    mkc_hn_pl_match_t   m_match;
+    logic               m_allocate;
+    mkc_line_addr_t     m_victim_line;
+    mkc_hn_pl_match_t   d_match_q;
+    logic               d_allocate_q;
+    mkc_line_addr_t     d_victim_line_q;
+
+    assign c_set     = c_q.line[SET_BITS-1:0];
+    assign m_set     = m_q.line[SET_BITS-1:0];
+    assign d_set     = d_q.line[SET_BITS-1:0];
+    assign write_set = line_q[write_flat][SET_BITS-1:0];
+    assign write_way = loaded_way_q[write_flat];
+
+    always_comb begin
+      for (int unsigned w = 0; w < SF_WAYS; w++) begin
+        c_entry[w] = '{
+            valid: filter_valid_q[c_set][w],
+            exclusive: 1'b0,
+            presence: '0,
+            tag: SF_TAG_W'(filter_line_q[c_set][w] >> SET_BITS)
+        };
+        c_write_mask[w] = write_valid & (write_way == mkc_hn_way_t'(w)) & (write_set == c_set);
+        m_write_mask[w] = write_valid & (write_way == mkc_hn_way_t'(w)) & (write_set == m_set);
+        decide_ways[w]  = d_q.valid & (d_set == m_set) & d_record & (d_way == mkc_hn_way_t'(w));
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int unsigned s = 0; s < SF_SETS; s++) begin
+          filter_valid_q[s] <= '0;
+        end
+      end else if (write_valid) begin
+        filter_valid_q[write_set][write_way] <= ~write_freeing;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (write_valid) begin
+        filter_line_q[write_set][write_way] <= line_q[write_flat];
+      end
+    end
+
+    // LOOKUP
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        m_dirty_q       <= '0;
+        d_match_q       <= '0;
+        d_allocate_q    <= 1'b0;
+        d_victim_line_q <= '0;
+      end else if (!stall) begin
+        m_dirty_q       <= c_write_mask;
+        d_match_q       <= m_match;
+        d_allocate_q    <= m_allocate;
+        d_victim_line_q <= m_victim_line;
+      end else begin
+        m_dirty_q <= m_dirty_q | m_write_mask;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!stall) begin
+        m_entry_q <= c_entry;
+      end
+    end
+
+    assign m_exclude      = m_hold_mask | m_record_mask | m_dirty_q | decide_ways;
+    assign flight_line[0] = h_cur.line;
+    assign flight_line[1] = r_q.line;
+    assign flight_line[2] = c_q.line;
+
+    mkc_hn_sf_compare #(
+      .NUM_CPU_PORTS (4),
+      .SF_SETS       (SF_SETS),
+      .SF_WAYS       (SF_WAYS)
+    ) u_compare (
+      .m_line          (m_q.line),
+      .m_op            (m_q.op),
+      .m_port          ('0),
+      .m_entry         (m_entry_q),
+      .m_single        ('0),
+      .m_double        ('0),
+      .m_pointer       (pointer),
+      .m_exclude       (m_exclude),
+      .flight_valid    ({c_q.valid, r_q.valid, h_cur.valid}),
+      .flight_line     (flight_line),
+      .match           (m_match),
+      .hit_entry       (),
+      .allocate        (m_allocate),
+      .victim_entry    (),
+      .victim_line     (m_victim_line),
+      .snoop_valid     (),
+      .snoop_kind      (),
+      .snoop_targets   (),
+      .snoop_exclusive (),
+      .correct_way     (),
+      .correct_entry   ()
+    );
+
+    assign dec_match       = d_match_q;
+    assign dec_allocate    = d_allocate_q;
+    assign dec_victim_line = d_victim_line_q;
+
+    // TRACKER LOADS
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        loaded_q        <= '0;
+        evict_wait_q    <= '0;
+        evict_written_q <= 1'b0;
+      end else begin
+        if (d_fire && d_record) begin
+          loaded_q[d_q.flat]     <= 1'b1;
+          evict_wait_q[d_q.flat] <= d_evict;
+        end
+        if (d_evict) begin
+          loaded_q[EVICT_BASE] <= 1'b1;
+          evict_written_q      <= 1'b0;
+        end
+        if (write_valid) begin
+          loaded_q[write_flat] <= 1'b0;
+        end
+        if (write_valid && 32'(write_flat) == EVICT_BASE) begin
+          evict_wait_q    <= '0;
+          evict_written_q <= 1'b1;
+        end
+        for (int unsigned e = 0; e < N; e++) begin
+          if (free[e] || (h_live && h_cur.is_new && h_cur.flat == flat_t'(e))) begin
+            loaded_q[e]     <= 1'b0;
+            evict_wait_q[e] <= 1'b0;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (d_fire && d_record) begin
+        loaded_way_q[d_q.flat] <= d_way;
+      end
       if (d_evict) begin
-        assume (victim_line < LINES);
-        assume (victim_line[SET_BITS-1:0] == d_q.line[SET_BITS-1:0]);
-        assume (victim_line != d_q.line);
-        assume (!victim_line_busy);
+        loaded_way_q[EVICT_BASE] <= d_way;
+      end
+    end
+
+    // The eviction tracker writes its way invalid before it frees, and the requester writes
+    // nothing until then. Only requests of CPU ports allocate, and those are never abandoned,
+    // so the requester does not free meanwhile either.
+    always_comb begin
+      if (rst_n) begin
+        assume (32'(pointer) < SF_WAYS);
+        assume ((free & evict_wait_q) == '0);
+        if (write_valid) begin
+          assume (loaded_q[write_flat]);
+          assume (!evict_wait_q[write_flat]);
+          if (32'(write_flat) == EVICT_BASE) begin
+            assume (write_freeing);
+          end
+        end
+        if (free[EVICT_BASE]) begin
+          assume (evict_written_q);
+        end
+      end
+    end
+
+    // VICTIMS
+    // No way the compare stage may take as a victim has a transaction on its line, and no way
+    // it may take as free is held. The item's own line is its hit, never a victim.
+    logic [SF_WAYS-1:0] candidate_busy;
+    logic [SF_WAYS-1:0] free_held;
+    mkc_line_addr_t     way_line [SF_WAYS];
+
+    always_comb begin
+      for (int unsigned w = 0; w < SF_WAYS; w++) begin
+        way_line[w]       = {m_entry_q[w].tag[LINE_ADDR_W-SET_BITS-1:0], m_set};
+        candidate_busy[w] = 1'b0;
+        free_held[w]      = 1'b0;
+        for (int unsigned e = 0; e < N; e++) begin
+          candidate_busy[w] |= busy_q[e] & ~free[e] & (line_q[e] == way_line[w])
+                             & (way_line[w] != m_q.line);
+          free_held[w] |= busy_q[e] & ~free[e] & u_dut.entry_q[e].hold
+                        & (u_dut.entry_q[e].way == mkc_hn_way_t'(w))
+                        & (line_q[e][SET_BITS-1:0] == m_set);
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        if (m_q.valid && !m_q.orphan && !free[m_q.flat]) begin
+          assert ((u_compare.candidate & candidate_busy) == '0);
+          assert ((u_compare.free & free_held) == '0);
+        end
+        if (d_evict) begin
+          assert (!victim_line_busy);
+        end
       end
     end
   end
