@@ -1,19 +1,13 @@
 [tasks]
-prove relaxed
-bmc relaxed
-cover relaxed
-strict
-waits
+prove
+bmc
+cover
 
 [options]
 prove: mode prove
 prove: depth 8
 bmc: mode bmc
 bmc: depth 20
-strict: mode bmc
-strict: depth 20
-waits: mode bmc
-waits: depth 20
 cover: mode cover
 cover: depth 20
 timeout 900
@@ -22,9 +16,7 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-strict: read_slang --no-implicit-memories -G REQUEUE_IN_CHAIN=1 --top mkc_hn_cam_formal mkc_fabric_pkg.sv mkc_home_pkg.sv mkc_find_first.sv mkc_hn_hazard_cam.sv mkc_hn_cam_formal.sv
-waits: read_slang --no-implicit-memories -G REQUEUE_IN_CHAIN=1 -G SHAPE_CHECKS=0 --top mkc_hn_cam_formal mkc_fabric_pkg.sv mkc_home_pkg.sv mkc_find_first.sv mkc_hn_hazard_cam.sv mkc_hn_cam_formal.sv
-relaxed: read_slang --no-implicit-memories --top mkc_hn_cam_formal mkc_fabric_pkg.sv mkc_home_pkg.sv mkc_find_first.sv mkc_hn_hazard_cam.sv mkc_hn_cam_formal.sv
+read_slang --no-implicit-memories --top mkc_hn_cam_formal mkc_fabric_pkg.sv mkc_home_pkg.sv mkc_find_first.sv mkc_hn_hazard_cam.sv mkc_hn_cam_formal.sv
 prep -top mkc_hn_cam_formal
 
 [files]

@@ -9,8 +9,6 @@ module mkc_hn_cam_formal
   parameter int unsigned SF_SETS           = 4,
   parameter int unsigned SF_WAYS           = 2,
   parameter int unsigned LINES             = 12,    // lines 0 to LINES-1 are used
-  parameter bit          REQUEUE_IN_CHAIN  = 1'b0,  // a requeued entry counts on its line
-  parameter bit          SHAPE_CHECKS      = 1'b1,  // links, holders and tails of every chain
   parameter bit          FILTER_MODEL      = 1'b0,  // decide takes the lookup of a filter model
   localparam int unsigned NUM_TRACKERS     = HOME_TRACKERS + IO_WRITE_TRACKERS + EVICT_TRACKERS,
   localparam int unsigned FLAT_W           = $clog2(NUM_TRACKERS)
@@ -56,7 +54,6 @@ module mkc_hn_cam_formal
   typedef struct packed {
     logic           valid;
     logic           is_new;
-    logic           compare;
     flat_t          flat;
     mkc_hn_op_e     op;
     mkc_hn_port_t   port;
@@ -96,7 +93,6 @@ module mkc_hn_cam_formal
   mkc_hn_op_e   pick_op;
   mkc_hn_port_t pick_port;
   mkc_line_addr_t pick_line;
-  logic         pick_requeue;
   logic [N-1:0] busy_q;
   mkc_line_addr_t line_q [N];
 
@@ -107,7 +103,6 @@ module mkc_hn_cam_formal
       h_cur = '{
           valid: request_valid & ready_q,
           is_new: 1'b1,
-          compare: 1'b1,
           flat: request_flat,
           op: request_op,
           port: request_port,
@@ -133,7 +128,6 @@ module mkc_hn_cam_formal
         h_q <= '{
             valid: 1'b1,
             is_new: 1'b0,
-            compare: pick_requeue,
             flat: pick_flat,
             op: pick_op,
             port: pick_port,
@@ -244,7 +238,6 @@ module mkc_hn_cam_formal
     .clk           (clk),
     .rst_n         (rst_n),
     .h_live        (h_live),
-    .h_compare     (h_cur.compare),
     .h_new         (h_cur.is_new),
     .h_flat        (h_cur.flat),
     .h_line        (h_cur.line),
@@ -282,7 +275,6 @@ module mkc_hn_cam_formal
     .pick_op       (pick_op),
     .pick_port     (pick_port),
     .pick_line     (pick_line),
-    .pick_requeue  (pick_requeue),
     .busy_q        (busy_q),
     .line_q        (line_q)
   );
@@ -290,7 +282,6 @@ module mkc_hn_cam_formal
   // ENTRY FIELDS
   logic [N-1:0] waiting;
   logic [N-1:0] pending;
-  logic [N-1:0] requeue;
   logic [N-1:0] parked;
   logic [N-1:0] tail;
   flat_t        pred [N];
@@ -302,11 +293,10 @@ module mkc_hn_cam_formal
   for (genvar e = 0; e < N; e++) begin : g_entry
     assign waiting[e] = u_dut.entry_q[e].waiting;
     assign pending[e] = u_dut.entry_q[e].pending;
-    assign requeue[e] = u_dut.entry_q[e].requeue;
     assign parked[e]  = u_dut.entry_q[e].parked;
     assign tail[e]    = u_dut.entry_q[e].tail;
     assign pred[e]    = u_dut.entry_q[e].pred;
-    assign member[e]  = busy_q[e] & (REQUEUE_IN_CHAIN | ~requeue[e]);
+    assign member[e]  = busy_q[e];
     assign holder[e]  = member[e] & ~waiting[e];
   end
 
@@ -329,8 +319,8 @@ module mkc_hn_cam_formal
   end
 
   // ENVIRONMENT
-  // The victim line has no transaction other than one freeing now, which is the victim rule
-  // that the mask proof covers.
+  // The victim line has no transaction other than one freeing now, and no item in the stages
+  // ahead of decide. That is the victim rule, which the filter model checks.
   logic victim_line_busy;
 
   always_comb begin
@@ -382,6 +372,10 @@ module mkc_hn_cam_formal
           assume (victim_line[SET_BITS-1:0] == d_q.line[SET_BITS-1:0]);
           assume (victim_line != d_q.line);
           assume (!victim_line_busy);
+          assume (!(h_cur.valid && h_cur.line == victim_line));
+          assume (!(r_q.valid && r_q.line == victim_line));
+          assume (!(c_q.valid && c_q.line == victim_line));
+          assume (!(m_q.valid && m_q.line == victim_line));
         end
       end
     end
@@ -414,9 +408,16 @@ module mkc_hn_cam_formal
     mkc_hn_pl_match_t   m_match;
     logic               m_allocate;
     mkc_line_addr_t     m_victim_line;
+    logic               m_next_found;
+    mkc_hn_way_t        m_next_way;
+    mkc_line_addr_t     m_next_line;
     mkc_hn_pl_match_t   d_match_q;
     logic               d_allocate_q;
     mkc_line_addr_t     d_victim_line_q;
+    logic               d_next_found_q;
+    mkc_hn_way_t        d_next_way_q;
+    mkc_line_addr_t     d_next_line_q;
+    logic               d_victim_entering;
 
     assign c_set     = c_q.line[SET_BITS-1:0];
     assign m_set     = m_q.line[SET_BITS-1:0];
@@ -461,11 +462,17 @@ module mkc_hn_cam_formal
         d_match_q       <= '0;
         d_allocate_q    <= 1'b0;
         d_victim_line_q <= '0;
+        d_next_found_q  <= 1'b0;
+        d_next_way_q    <= '0;
+        d_next_line_q   <= '0;
       end else if (!stall) begin
         m_dirty_q       <= c_write_mask;
         d_match_q       <= m_match;
         d_allocate_q    <= m_allocate;
         d_victim_line_q <= m_victim_line;
+        d_next_found_q  <= m_next_found;
+        d_next_way_q    <= m_next_way;
+        d_next_line_q   <= m_next_line;
       end else begin
         m_dirty_q <= m_dirty_q | m_write_mask;
       end
@@ -502,6 +509,10 @@ module mkc_hn_cam_formal
       .allocate        (m_allocate),
       .victim_entry    (),
       .victim_line     (m_victim_line),
+      .next_found      (m_next_found),
+      .next_way        (m_next_way),
+      .next_entry      (),
+      .next_line       (m_next_line),
       .snoop_valid     (),
       .snoop_kind      (),
       .snoop_targets   (),
@@ -510,9 +521,20 @@ module mkc_hn_cam_formal
       .correct_entry   ()
     );
 
-    assign dec_match       = d_match_q;
+    // A request entering the hazard stage on the victim line sends decide to the next
+    // candidate, as in the pipeline.
+    assign d_victim_entering = h_cur.valid & (h_cur.line == d_victim_line_q);
+
+    always_comb begin
+      dec_match = d_match_q;
+      if (d_victim_entering) begin
+        dec_match.victim_found = d_next_found_q;
+        dec_match.victim_way   = d_next_way_q;
+      end
+    end
+
     assign dec_allocate    = d_allocate_q;
-    assign dec_victim_line = d_victim_line_q;
+    assign dec_victim_line = d_victim_entering ? d_next_line_q : d_victim_line_q;
 
     // TRACKER LOADS
     always_ff @(posedge clk or negedge rst_n) begin
@@ -604,14 +626,15 @@ module mkc_hn_cam_formal
         end
         if (d_evict) begin
           assert (!victim_line_busy);
+          assert (!(h_cur.valid && h_cur.line == dec_victim_line));
         end
       end
     end
   end
 
   // MODEL AGREEMENT
-  // An item in the stages is its entry's holder, and neither pending nor waiting. The hazard
-  // item of a re-entry keeps its requeue bit until it is written.
+  // An item in the stages or the hazard register is its entry's holder, and neither pending
+  // nor waiting.
   stage_item_t stages [4];
   logic [N-1:0] staged;       // entries with an item in the stages or the hazard register
   logic [N-1:0] staged_twice;
@@ -642,26 +665,33 @@ module mkc_hn_cam_formal
       assert (evict_busy_q == busy_q[EVICT_BASE]);
       assert (staged_twice == '0);
       assert ((staged & (waiting | pending | parked)) == '0);
-      assert ((busy_q & waiting & (requeue | pending | parked)) == '0);
-      assert ((busy_q & requeue & ~pending & ~staged) == '0);
-      assert ((busy_q & parked & (pending | requeue)) == '0);
+      assert ((busy_q & waiting & (pending | parked)) == '0);
+      assert ((busy_q & parked & pending) == '0);
       assert (!staged[EVICT_BASE]);
       assert (!(waiting[EVICT_BASE] || pending[EVICT_BASE] || parked[EVICT_BASE]));
       for (int unsigned s = 0; s < 4; s++) begin
         if (stages[s].valid && !stages[s].orphan) begin
           assert (busy_q[stages[s].flat]);
-          assert (!requeue[stages[s].flat]);
           assert (line_q[stages[s].flat] == stages[s].line);
         end
       end
       if (h_q.valid && h_q.is_new) begin
-        assert (h_q.compare);
         assert (!busy_q[h_q.flat]);
         assert (32'(h_q.flat) < NEW_TRACKERS);
       end
       if (h_q.valid && !h_q.is_new && busy_q[h_q.flat]) begin
-        assert (requeue[h_q.flat] == h_q.compare);
         assert (line_q[h_q.flat] == h_q.line);
+      end
+
+      // The line match of the compare and decide items stays exact, because the hazard stage
+      // writes only in the cycles the items move.
+      for (int unsigned e = 0; e < N; e++) begin
+        if (m_q.valid) begin
+          assert (u_dut.line_match_q[e] == (busy_q[e] && line_q[e] == m_q.line));
+        end
+        if (d_q.valid) begin
+          assert (u_dut.same_line_q[e] == (busy_q[e] && line_q[e] == d_q.line));
+        end
       end
     end
   end
@@ -688,7 +718,7 @@ module mkc_hn_cam_formal
   end
 
   always_comb begin
-    if (rst_n && SHAPE_CHECKS) begin
+    if (rst_n) begin
       for (int unsigned e = 0; e < N; e++) begin
         if (busy_q[e] && waiting[e]) begin
           assert (pred[e] != flat_t'(e));
@@ -741,9 +771,8 @@ module mkc_hn_cam_formal
       cover (d_fire && d_give_up && u_dut.decide_has_successor);
       cover (u_dut.unlink_valid && u_dut.unlink_pred_freeing);
       cover (u_dut.unlink_valid && h_wait && u_dut.tail_unlinked);
-      cover (d_evict && h_wait && u_dut.victim_match);
-      cover (h_live && !h_cur.is_new && h_cur.compare && h_wait);
-      cover (h_live && h_cur.is_new && !h_wait && (requeue & busy_q) != '0);
+      cover (u_dut.give_up_join && u_dut.line_tail_unlinked);
+      cover (u_dut.join_behind_decide);
     end
   end
 
