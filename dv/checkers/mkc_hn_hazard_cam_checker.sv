@@ -182,6 +182,90 @@ module mkc_hn_hazard_cam_checker
   assert property (p_write_from_busy)
   else $error("filter update from a tracker with no transaction");
 
+  // CHAIN SHAPE
+  logic [NUM_TRACKERS-1:0] successor;
+  logic [NUM_TRACKERS-1:0] leads;
+  logic                    broken_link;
+  logic                    shared_pred;
+  logic                    misplaced_tail;
+  logic                    two_holders;
+  logic                    unled;
+  logic                    line_taken;
+
+  always_comb begin
+    successor   = '0;
+    broken_link = 1'b0;
+    for (int unsigned e = 0; e < NUM_TRACKERS; e++) begin
+      if (busy[e] && waiting[e]) begin
+        successor[entry_q[e].pred] = 1'b1;
+        broken_link |= (entry_q[e].pred == FLAT_W'(e)) || !busy[entry_q[e].pred]
+                     || (line_q[entry_q[e].pred] != line_q[e]);
+      end
+    end
+  end
+
+  always_comb begin
+    leads = busy & ~waiting;
+    for (int unsigned step = 1; step < NUM_TRACKERS; step++) begin
+      for (int unsigned e = 0; e < NUM_TRACKERS; e++) begin
+        leads[e] = (busy[e] & ~waiting[e]) | (busy[e] & waiting[e] & leads[entry_q[e].pred]);
+      end
+    end
+    unled = (busy & ~leads) != '0;
+  end
+
+  always_comb begin
+    shared_pred    = 1'b0;
+    misplaced_tail = 1'b0;
+    two_holders    = 1'b0;
+    line_taken     = 1'b0;
+    for (int unsigned e = 0; e < NUM_TRACKERS; e++) begin
+      misplaced_tail |= busy[e] & (entry_q[e].tail == successor[e]);
+      line_taken |= busy[e] & ~free[e] & (FLAT_W'(e) != h_flat) & (line_q[e] == h_line);
+      for (int unsigned f = e + 1; f < NUM_TRACKERS; f++) begin
+        shared_pred |= busy[e] & waiting[e] & busy[f] & waiting[f]
+                     & (entry_q[e].pred == entry_q[f].pred);
+        two_holders |= busy[e] & ~waiting[e] & busy[f] & ~waiting[f] & (line_q[e] == line_q[f]);
+      end
+    end
+  end
+
+  property p_waiter_linked;
+    @(posedge clk) disable iff (!rst_n) !broken_link;
+  endproperty
+  assert property (p_waiter_linked)
+  else $error("waiter behind an entry that is free or on another line");
+
+  property p_chain_has_holder;
+    @(posedge clk) disable iff (!rst_n) !unled;
+  endproperty
+  assert property (p_chain_has_holder)
+  else $error("waiter chain with a cycle or without a holder");
+
+  property p_chain_single_file;
+    @(posedge clk) disable iff (!rst_n) !shared_pred;
+  endproperty
+  assert property (p_chain_single_file)
+  else $error("two waiters behind one entry");
+
+  property p_tail_is_last;
+    @(posedge clk) disable iff (!rst_n) !misplaced_tail;
+  endproperty
+  assert property (p_tail_is_last)
+  else $error("tail bit on an entry with a waiter, or missing on the last one");
+
+  property p_one_holder_per_line;
+    @(posedge clk) disable iff (!rst_n) !two_holders;
+  endproperty
+  assert property (p_one_holder_per_line)
+  else $error("two entries hold one line");
+
+  property p_new_request_waits;
+    @(posedge clk) disable iff (!rst_n) h_write && line_taken |-> n_waiting;
+  endproperty
+  assert property (p_new_request_waits)
+  else $error("new request taken without waiting on a line with a transaction");
+
 endmodule
 
 bind mkc_hn_hazard_cam mkc_hn_hazard_cam_checker #(
