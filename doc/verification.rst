@@ -424,8 +424,8 @@ Requirements and tests
 Formal proofs
 =============
 
-The proofs of ``make formal`` run SymbiYosys at 4 write and 4 read trackers and
-2 streams, and at the top level also at 2 slices and 256 bits. A proof counts
+The bridge's proofs in ``make formal`` run SymbiYosys at 4 write and 4 read
+trackers and 2 streams, and at the top level also at 2 slices and 256 bits. A proof counts
 only when it ends in PASS, and a bounded proof says nothing past its depth. The
 times below were measured on the shared development machine at a load average
 between 20 and 30.
@@ -675,6 +675,80 @@ flit instead of its last, ``top_rand_small`` fails on the release assertion.
 The proofs cover the design review's rows R3 (``formal_mkc_fp_resend`` and
 ``formal_mkc_fp_cover``, grant ahead of its retry) and R7
 (``formal_mkc_own_line``, two operations in flight on one line).
+
+Hazard CAM of the home
+----------------------
+
+The home's proofs drive ``mkc_hn_hazard_cam`` from ``mkc_hn_cam_formal`` at 2
+home trackers, 1 bridge write tracker, 1 eviction tracker, 4 sets of 2 ways
+and the lines 0 to 11, so each set has three lines for two ways. The harness
+copies the pipeline's hazard register and release path, the read, correct,
+compare and decide stages with their orphans and stall, and the eviction
+tracker's busy bit. Of the trackers it assumes that:
+
+* a new request takes a home or bridge write tracker that is not busy,
+* only a busy tracker frees, and at most one waiting entry frees in a cycle,
+* a tracker makes at most one filter update, to the way it was given at
+  decide (its hit, a free way or the victim),
+* the eviction tracker writes its way invalid before it frees, and the
+  victim's requester neither writes nor frees before that. Only requests of
+  the CPU ports allocate, and those are never abandoned.
+
+In the chain proof the lookup result is free, and the victim line is assumed
+to have no transaction other than one freeing in the decide cycle, and to
+differ from the line of every item in the hazard, read, correct and compare
+stages. The victim proofs take the lookup from ``mkc_hn_sf_compare`` over a
+model of the filter with every taken update applied, and check that rule
+instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 16 14
+
+   * - Proof
+     - Property
+     - Method
+     - Time
+   * - ``formal_mkc_hn_cam_chain``
+     - Every waiter's predecessor is busy and on its line, and every entry
+       reaches its line's holder without a cycle. No two entries hold one
+       line or wait behind one entry. The tail bit is set exactly on the last
+       entry of each chain, so a line with a transaction has one tail. A new
+       request on a line with a transaction waits.
+     - k-induction, depth 8
+     - 9 s
+   * - ``formal_mkc_hn_cam_cover``
+     - The chain proof reaches a waiter behind a waiter, a request giving up
+       with a waiter behind it, a join behind a tail unlinked in the same
+       cycle and a new request joining behind the request that gives up.
+     - cover, depth 20
+     - 6 s
+   * - ``formal_mkc_hn_cam_victim``
+     - No victim candidate of a live item in compare has a transaction on its
+       line, and no free way is held. The victim line of an eviction has no
+       transaction and is not the line of the hazard item.
+     - BMC, depth 12
+     - 63 s
+   * - ``formal_mkc_hn_cam_victim_oneway``
+     - The same at 1 way and the lines 0 to 7.
+     - BMC, depth 13
+     - 100 s
+   * - ``formal_mkc_hn_cam_victim_cover``
+     - The victim proof reaches an eviction in a set with a waiter, one in a
+       set with a released waiter that has not re-entered, the decide stage
+       taking the next candidate because the victim line enters the hazard
+       stage, and a give-up for want of a next candidate.
+     - cover, depth 20
+     - 79 s
+
+The victim proofs are bounded. Their cover run reaches the eviction beside a
+released waiter at step 10 and the next-candidate case at step 11, so the
+bound includes those cases. At depth 13 the two-way proof passes in 199 s.
+Induction does not close on the victim properties without invariants that
+tie the filter model to the way records, which the harness does not have.
+
+The chain properties have SVA twins in the CAM's bound checker, which every
+run of the pipeline's unit bench evaluates at its full size.
 
 System testbench
 ================

@@ -1,6 +1,6 @@
 SHELL  := /bin/bash
 BUILD  ?= ../build/formal
-PROOFS := mkc_top_order_cover mkc_own_cover mkc_fp_cover mkc_top_order mkc_top_resp_r mkc_top_resp_b mkc_top_resp_cover mkc_oe_age mkc_oe_fence mkc_oe_cam mkc_oe_cover mkc_cu_hold mkc_cu_cover mkc_oe_progress mkc_oe_progress_cover mkc_own_line mkc_tags mkc_fp_credit mkc_fp_resend
+PROOFS := mkc_top_order_cover mkc_own_cover mkc_fp_cover mkc_top_order mkc_top_resp_r mkc_top_resp_b mkc_top_resp_cover mkc_oe_age mkc_oe_fence mkc_oe_cam mkc_oe_cover mkc_cu_hold mkc_cu_cover mkc_oe_progress mkc_oe_progress_cover mkc_own_line mkc_tags mkc_fp_credit mkc_fp_resend mkc_hn_cam_chain mkc_hn_cam_cover mkc_hn_cam_victim mkc_hn_cam_victim_oneway mkc_hn_cam_victim_cover
 
 .PHONY: all $(PROOFS)
 

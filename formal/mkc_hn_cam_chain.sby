@@ -1,16 +1,7 @@
-[tasks]
-prove
-bmc
-cover
-
 [options]
-prove: mode prove
-prove: depth 8
-bmc: mode bmc
-bmc: depth 20
-cover: mode cover
-cover: depth 20
-timeout 900
+mode prove
+depth 8
+timeout 300
 
 [engines]
 smtbmc bitwuzla

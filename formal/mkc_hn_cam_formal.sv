@@ -630,6 +630,30 @@ module mkc_hn_cam_formal
         end
       end
     end
+
+    // Victims next to waiters and released waiters, the decide-cycle fallback and a give-up
+    // for want of a next candidate are reached.
+    logic set_waited;   // a line of the decide item's set has a waiter
+    logic set_released; // or a released waiter that has not re-entered
+
+    always_comb begin
+      set_waited   = 1'b0;
+      set_released = 1'b0;
+      for (int unsigned e = 0; e < N; e++) begin
+        set_waited |= busy_q[e] & waiting[e] & (line_q[e][SET_BITS-1:0] == d_set);
+        set_released |= busy_q[e] & pending[e] & (line_q[e][SET_BITS-1:0] == d_set);
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        cover (d_evict);
+        cover (d_evict && set_waited);
+        cover (d_evict && set_released);
+        cover (d_evict && d_victim_entering);
+        cover (d_fire && d_give_up && d_victim_entering && !d_next_found_q);
+      end
+    end
   end
 
   // MODEL AGREEMENT

@@ -1,13 +1,7 @@
-[tasks]
-prove
-bmc
-
 [options]
-prove: mode prove
-prove: depth 8
-bmc: mode bmc
-bmc: depth 16
-timeout 900
+mode bmc
+depth 12
+timeout 300
 
 [engines]
 smtbmc bitwuzla

@@ -160,7 +160,7 @@ Each figure names the make target that measured it.
 | tests of both blocks | every run passes or is a listed known failure | 288 runs (unit, top level, home, system; 14 configurations): 268 pass, 20 are listed known failures (2 of the bridge, 18 of the home) in the instrumented build; in the plain build `home_rand_small` and `home_evict_every_miss_oneway` fail and `home_rand_tag_reuse_default` passes, each listed | `make coverage` (the runs of `make test`, instrumented), `make test` (home runs) |
 | line and branch coverage of the bridge's RTL, exclusions with reasons | 90% each | lines 99.1% (1,954 of 1,971), branches 99.6% (794 of 797), 2 exclusions; per unit in *Mackerel-IOCU verification*, section "Coverage" | `make coverage` |
 | cover points of the test plan | every one hit | 93 of 93 | `make coverage` |
-| properties proved at small sizes | every proof passes | 19 of 19 pass: ordering engine (age, fence, CAM, progress, line ownership), containment hold, top-level commit order and responses (BMC, depths 24, 15 and 17), tags, fabric credits and resend, with their cover runs; listed in *Mackerel-IOCU verification*, section "Formal proofs" | `make formal` |
+| properties proved at small sizes | every proof passes | 24 of 24 pass: ordering engine (age, fence, CAM, progress, line ownership), containment hold, top-level commit order and responses (BMC, depths 24, 15 and 17), tags, fabric credits and resend, the home's hazard CAM chains and victim rule (BMC, depths 12 and 13), with their cover runs; listed in *Mackerel-IOCU verification*, section "Formal proofs" | `make formal` |
 | one-line RTL faults of the bridge's mutant table, each run against its named test | 30, at most 2 waived | 31 rows (30 drawn, m035 added by hand): 30 killed, m013 proved equivalent by eqy, none waived |  `make mutants` |
 | one-line RTL faults of the home's mutant table | 30, at most 2 waived | 30 rows (three redrawn after their lines were rewritten); the 7 rows of the units that have joined CI (data buffer, egress, memory port, snoop unit) killed; the rest not yet in CI, see known issues |  `make mutants` |
 | mutant m013 equivalent to the design (4 write and 4 read trackers, 1 stream) | proof | proved by eqy | `make equiv` |
@@ -293,6 +293,6 @@ Home node (under construction):
   to h032 have not been run since their units changed or at all; h018 is waived by
   argument. The pipeline, tracker, ingress and register rows are therefore not yet in CI.
 - Coverage of the home (lines 98.6%, branches 96.0% in `make coverage`) is printed but not yet
-  held to the 90% targets, and the home has no formal proofs yet.
+  held to the 90% targets, and the home's only formal proofs are those of its hazard CAM.
 - A clean-clone `.ci/run` took 46 minutes (2,785 s) on 8 cores in its last run, over the
   45-minute aim, mostly the instrumented test run (24 minutes) and the mutants (20 minutes).
