@@ -5,11 +5,11 @@ module mkc_hn_cam_formal
 #(
   parameter int unsigned HOME_TRACKERS     = 2,
   parameter int unsigned IO_WRITE_TRACKERS = 1,
-  parameter int unsigned EVICT_TRACKERS    = 1,
   parameter int unsigned SF_SETS           = 4,
   parameter int unsigned SF_WAYS           = 2,
   parameter int unsigned LINES             = 12,    // lines 0 to LINES-1 are used
   parameter bit          FILTER_MODEL      = 1'b0,  // decide takes the lookup of a filter model
+  localparam int unsigned EVICT_TRACKERS   = 1,     // the model has one eviction tracker
   localparam int unsigned NUM_TRACKERS     = HOME_TRACKERS + IO_WRITE_TRACKERS + EVICT_TRACKERS,
   localparam int unsigned FLAT_W           = $clog2(NUM_TRACKERS)
 ) (
