@@ -292,17 +292,22 @@ module mkc_hn_hazard_cam
 
   // RELEASE PICK
   // The enable gates the result, not the request vector, to keep it off the pick's path. An
-  // entry picked as it frees is dropped in the hazard stage.
+  // entry picked as it frees is dropped in the hazard stage. The pick is round robin, because
+  // requests of a full set that give up release each other and, picked lowest index first,
+  // would starve a pending entry whose progress frees the way they wait for.
   for (genvar e = 0; e < N; e++) begin : g_pending
     assign pick_candidates[e] = entry_q[e].busy & entry_q[e].pending;
   end
 
-  mkc_find_first #(
+  mkc_rr_arbiter #(
     .N(N)
   ) u_pick (
+    .clk      (clk),
+    .rst_n    (rst_n),
     .req_i    (pick_candidates),
+    .take_i   (pick_enable),
     .valid_o  (pick_found),
-    .onehot_o (pick_onehot),
+    .grant_o  (pick_onehot),
     .index_o  (pick_flat)
   );
 

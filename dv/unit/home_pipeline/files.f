@@ -3,6 +3,7 @@ rtl/home/mkc_home_pkg.sv
 rtl/common/mkc_secded_enc.sv
 rtl/common/mkc_secded_dec.sv
 rtl/common/mkc_find_first.sv
+rtl/common/mkc_rr_arbiter.sv
 rtl/common/mkc_ram_1rw.sv
 rtl/home/mkc_hn_hazard_cam.sv
 rtl/home/mkc_hn_sf_queue.sv
