@@ -242,6 +242,7 @@ class mkc_hn_ref_run;
   bit                 acked;
   bit                 commit;
   bit                 abandoned;
+  longint             read_late_until = -1;  // last cycle for the read of an abandoned run
   bit                 ended;
 
   function mkc_hn_ref_txn txn();
@@ -294,6 +295,7 @@ class mkc_hn_ref_model;
   bit                 link_reset;  // waiting for the I/O port's first credit after a link reset
   longint             link_reset_cycle;
   mkc_hn_ref_txn      late[$];  // bridge requests unseen at the link reset, lookup unknown
+  mkc_hn_ref_run      late_reads[$];  // abandoned bridge reads whose memory read may still come
 
   mkc_hn_ref_line     lines[longint];
   mkc_hn_ref_run      id_runs[int];
@@ -556,6 +558,7 @@ class mkc_hn_ref_model;
       run.candidates.push_back(txn);
       return run;
     end
+    if (entry.run != null) drop_late_read(entry.run);
     if (entry.run != null) begin
       fail($sformatf(
            "line 0x%0h: %s for %s while another transaction holds the line",
@@ -597,6 +600,8 @@ class mkc_hn_ref_model;
   function mkc_hn_ref_run run_for(int id, longint line, bit may_open, string what);
     mkc_hn_ref_line entry = line_of(line);
     mkc_hn_ref_run run;
+    if (id_runs.exists(id) && id_runs[id].line != line) drop_late_read(id_runs[id]);
+    if (entry.run != null && entry.run.id != id) drop_late_read(entry.run);
     if (id_runs.exists(id)) begin
       run = id_runs[id];
       if (run.line != line) begin
@@ -689,6 +694,7 @@ class mkc_hn_ref_model;
           (!run.write_issued || run.b_done);
       if (txn.is_io_write() && !run.acked && run.data_valid && !run.write_issued) done = 0;
       if (txn.late && run.snooped != txn.targets) done = 0;
+      if (!run.read_issued && cycle <= run.read_late_until) done = 0;
       if (done) finish(run, 1);
       return;
     end
@@ -722,6 +728,9 @@ class mkc_hn_ref_model;
       void'(live.pop_front());
     end
     if (late.size() > 0 && cycle > late[0].late_until) settle_late();
+    while (late_reads.size() > 0 && cycle > late_reads[0].read_late_until) begin
+      drop_late_read(late_reads.pop_front());
+    end
   endfunction
 
   function void clear();
@@ -735,6 +744,7 @@ class mkc_hn_ref_model;
     coherence.reset();
     link_reset = 0;
     late.delete();
+    late_reads.delete();
   endfunction
 
   // The memory keeps its contents across a reset of the home, except the bytes of
@@ -1115,6 +1125,7 @@ class mkc_hn_ref_model;
     int set = set_of(line);
     int used = 0;
     bit requester = 0;
+    if (entry.run != null) drop_late_read(entry.run);
     if (entry.run != null) begin
       fail($sformatf("line 0x%0h: eviction of a line with a transaction", line));
       return;
@@ -1715,7 +1726,9 @@ class mkc_hn_ref_model;
       end
       return "";
     end
-    if (run.abandoned || txn.abandoned) return "memory read after the link reset";
+    if (run.abandoned || txn.abandoned) begin
+      return cycle <= run.read_late_until ? "" : "memory read after the link reset";
+    end
     case (txn.flow)
       FLOW_SHARED_ALONE, FLOW_SHARED_SHARED, FLOW_SNAPSHOT_MEMORY, FLOW_NO_SNOOP_READ: return "";
       FLOW_UNIQUE_DATA: begin
@@ -2057,6 +2070,10 @@ class mkc_hn_ref_model;
       end
       run.candidates.delete();
       run.candidates.push_back(txn);
+      if (read_may_follow(run, txn)) begin
+        run.read_late_until = cycle + MKC_HN_REF_LATE_LOOKUP;
+        late_reads.push_back(run);
+      end
       try_end(run);
     end
     foreach (port.tags[tag]) begin
@@ -2073,6 +2090,22 @@ class mkc_hn_ref_model;
   function bit blocked(mkc_hn_ref_txn list[$], mkc_hn_ref_txn txn);
     foreach (list[index]) if (list[index] == txn) return 1;
     return 0;
+  endfunction
+
+  // A bridge read whose owner answered its SnpOnce without data before the link reset may
+  // have decided its memory read then, and the AR of a decided read still comes.
+  function bit read_may_follow(mkc_hn_ref_run run, mkc_hn_ref_txn txn);
+    if (txn.flow != FLOW_SNAPSHOT_OWNED || run.read_issued || !responses_in(run)) return 0;
+    return !run.data_announced[txn.owner] || run.data_dropped[txn.owner];
+  endfunction
+
+  // A message of another transaction on the line or the tracker, the late limit or the
+  // port's first credit shows that the read was not issued and the tracker freed at the
+  // link reset.
+  function void drop_late_read(mkc_hn_ref_run run);
+    if (run == null || run.read_late_until < 0 || run.read_issued) return;
+    run.read_late_until = -1;
+    try_end(run);
   endfunction
 
   // Past the late limit, or at the port's first credit, a request that nothing was seen
@@ -2134,6 +2167,8 @@ class mkc_hn_ref_model;
   function void io_credit();
     if (!link_reset) return;
     settle_late(1);
+    foreach (late_reads[index]) drop_late_read(late_reads[index]);
+    late_reads.delete();
     foreach (live[index]) begin
       mkc_hn_ref_run run = live[index].run;
       if (live[index].abandoned && run != null && run.candidates.size() > 1
