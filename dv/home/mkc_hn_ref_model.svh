@@ -2174,6 +2174,11 @@ class mkc_hn_ref_model;
       if (live[index].abandoned && run != null && run.candidates.size() > 1
           && responses_in(run) && (!run.read_issued || run.read_done))
         continue;
+      if (live[index].abandoned && run != null && run.candidates.size() > 1
+          && live[index].is_io() && !live[index].is_io_write()) begin
+        leave_run(run, live[index]);
+        continue;
+      end
       if (live[index].port == MKC_HN_REF_IO_PORT && !live[index].finished
           && !live[index].refused) begin
         fail($sformatf(
@@ -2181,6 +2186,17 @@ class mkc_hn_ref_model;
       end
     end
     link_reset = 0;
+  endfunction
+
+  // The credit comes once every bridge transaction has ended, so a run that still waits for
+  // a response or a burst belongs to another of its candidates.
+  function void leave_run(mkc_hn_ref_run run, mkc_hn_ref_txn txn);
+    string reasons[$];
+    foreach (run.candidates[index]) begin
+      reasons.push_back(run.candidates[index] == txn ? "open at the I/O port's first credit" : "");
+    end
+    narrow(run, reasons, "I/O credit");
+    try_end(run);
   endfunction
 
   // ERROR LOG
