@@ -190,9 +190,11 @@ entry re-enters. ``pl_all_line_q`` exports the line of every entry, so other
 units take a tracker's line from it instead of keeping their own copy.
 
 When a tracker frees (``tk_all_free``) its entry is cleared and its successor,
-if any, is marked released. A release pick (lowest index first) sends one
-released waiter per cycle back into the hazard stage, where it finds no other
-holder and goes on to the lookup. A waiter that the trackers free before it
+if any, is marked released. A round-robin release pick sends one released
+waiter per cycle back into the hazard stage, where it finds no other holder and
+goes on to the lookup. The pick is round robin because requests of a full set
+that give up release each other at a high rate, and a lowest-index pick could
+starve the pending entry whose progress frees their way. A waiter that the trackers free before it
 leads its chain (the link reset abandons waiting bridge transactions) is
 unlinked, with its predecessor taking its successor. The trackers free at most
 one waiting entry per cycle to keep the unlink to one CAM search on the

@@ -1338,13 +1338,15 @@ cycle 1 after the link reset at the earliest and cycle 16 at the latest.
 Snoops are sent from the lookup, so a write that holds its line has already
 queued every snoop it needs, and each of them goes out even during the link
 reset. A request whose lookup is made before the first cycle of the link
-reset, or in it, is taken into the stock like any other, and the snoops and
-the memory read that its lookup decided still reach their ports, no later than
-cycle 16 after the link reset begins. A write that has snooped keeps going
-because a snoop may have moved the only dirty copy of the line into its old
-line, and dropping it would lose that data. A link reset that begins while
-the port still rolls back an earlier one adds nothing, because every bridge
-transaction is already being abandoned.
+reset, or in it, is taken into the stock like any other, and the snoops that
+its lookup decided still reach their ports, no later than cycle 16 after the
+link reset begins. The memory read of an abandoned read, decided by its lookup
+or by a snoop response that was at the port before the link reset, is at the
+memory port by that cycle, with ``mem_arready`` high, or is never sent. A
+write that has snooped keeps going because a snoop may have moved the only
+dirty copy of the line into its old line, and dropping it would lose that
+data. A link reset that begins while the port still rolls back an earlier one
+adds nothing, because every bridge transaction is already being abandoned.
 
 Errors
 ======
