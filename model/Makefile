@@ -24,7 +24,8 @@ MSG_TAG    := request for a tag the home still holds
 HOME_SCENARIOS := 1 2 3
 
 # Each pipeline rule is needed: without it the pipeline model must break an invariant.
-PIPELINE_RULES := HEAD_WAITS_FOR_LOOKUP EXCLUDE_WRITTEN_WAYS EXCLUDE_DECIDE_WAYS VICTIM_SKIPS_FLIGHT
+PIPELINE_RULES := HEAD_WAITS_FOR_LOOKUP EXCLUDE_WRITTEN_WAYS EXCLUDE_DECIDE_WAYS VICTIM_SKIPS_FLIGHT \
+                  VICTIM_SKIPS_ENTERING
 
 .PHONY: all clean home-rules pipeline-rules $(MODELS:%=check-%) $(HOME_RULES:%=home-rule-%) \
 	$(PIPELINE_RULES:%=pipeline-rule-%)

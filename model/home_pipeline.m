@@ -12,6 +12,7 @@ const
   EXCLUDE_WRITTEN_WAYS:   true;   -- ways written after the merge are not free or victims
   EXCLUDE_DECIDE_WAYS:    true;   -- the ways of the item in decide are not free or victims
   VICTIM_SKIPS_FLIGHT:    true;   -- lines in hazard, read and correct are not victims
+  VICTIM_SKIPS_ENTERING:  true;   -- the line entering hazard in the decide cycle is not a victim
 
   EVICT:      NUM_HOME;           -- the eviction tracker
   NUM_TRK:    NUM_HOME + 1;
@@ -87,6 +88,8 @@ type
     free_way:     way_t;
     victim_found: boolean;
     victim_way:   way_t;
+    next_found:   boolean;    -- the candidate after the victim
+    next_way:     way_t;
   end;
 
 var
@@ -157,6 +160,8 @@ begin
   m.free_way := 0;
   m.victim_found := false;
   m.victim_way := 0;
+  m.next_found := false;
+  m.next_way := 0;
 end;
 
 function busy(t: trk_t): boolean;
@@ -199,6 +204,12 @@ end;
 function line_busy(l: line_t): boolean;
 begin
   return exists t: trk_t do busy(t) & trk[t].line = l end;
+end;
+
+-- A new request joins its line's chain in the hazard stage.
+function chained(t: trk_t): boolean;
+begin
+  return busy(t) & !(h_item.valid & h_item.trk = t & !trk[t].lead);
 end;
 
 function chain_tail(l: line_t; self: trk_t): link_t;
@@ -317,11 +328,8 @@ begin
     trk[t].state := T_LOADED;
   elsif d_match.victim_found & !busy(EVICT) then
     victim_line := d_ways[d_match.victim_way].line;
-    -- a new request in hazard this cycle is put behind the eviction tracker below
     for u: trk_t do
-      assert !busy(u) | trk[u].line != victim_line
-             | (h_item.valid & h_item.trk = u & !trk[u].lead)
-             "victim line has a transaction";
+      assert !busy(u) | trk[u].line != victim_line "victim line has a transaction";
     end;
     assert !holds_way(d_match.victim_way) "victim way is held";
     pointer := (d_match.victim_way + 1) % NUM_WAYS;
@@ -346,8 +354,9 @@ begin
     if trk[t].succ != NONE then
       trk[trk[t].succ].state := T_READY;
       tail := chain_tail(l, t);
+      assert tail != NONE "give-up finds no tail";
       trk[t].succ := NONE;
-      if tail != NONE then trk[tail].succ := t; endif;
+      trk[tail].succ := t;
       trk[t].state := T_WAIT;
     else
       trk[t].state := T_PARKED;
@@ -379,12 +388,23 @@ begin
   end;
   for i: 0..NUM_WAYS-1 do
     w := (pointer + i) % NUM_WAYS;
-    if !match.victim_found & m_ways[w].valid & !exclude[w]
+    if m_ways[w].valid & !exclude[w]
        & !(VICTIM_SKIPS_FLIGHT & in_flight(m_ways[w].line)) then
-      match.victim_found := true;
-      match.victim_way := w;
+      if !match.victim_found then
+        match.victim_found := true;
+        match.victim_way := w;
+      elsif !match.next_found then
+        match.next_found := true;
+        match.next_way := w;
+      endif;
     endif;
   end;
+
+  -- only an allocation in a full set uses the next candidate
+  if match.hit | match.free_found | trk[t].kind != K_READ then
+    match.next_found := false;
+    match.next_way := 0;
+  endif;
 end;
 
 -- FILTER WRITE
@@ -485,6 +505,15 @@ begin
   for i: 0..Q_DEPTH-1 do
     if i < level then merged[queue[i].way] := queue[i].entry; endif;
   end;
+
+  -- decide victim test
+  -- A request entering hazard now was not in flight when the decide item compared, so its
+  -- line is tested here, and decide takes the next candidate on a match.
+  if d_item.valid & d_match.victim_found & VICTIM_SKIPS_ENTERING & h_item.valid
+     & trk[h_item.trk].line = d_ways[d_match.victim_way].line then
+    d_match.victim_found := d_match.next_found;
+    d_match.victim_way := d_match.next_way;
+  endif;
 
   -- compare on the holds the decide item saw, then decide
   clear_match(next_match);
@@ -692,4 +721,12 @@ invariant "the filter is exact for every line with no transaction"
 invariant "a held way is held by one tracker"
   forall s: trk_t do forall t: trk_t do
     (s != t & busy(s) & busy(t) & trk[s].hold & trk[t].hold) -> trk[s].way != trk[t].way
+  end end;
+
+invariant "a line has one chain"
+  forall s: trk_t do forall t: trk_t do
+    (s != t & chained(s) & chained(t) & trk[s].line = trk[t].line)
+    -> (trk[s].succ != NONE | trk[t].succ != NONE)
+       & ((exists u: trk_t do busy(u) & trk[u].succ = s end)
+          | (exists u: trk_t do busy(u) & trk[u].succ = t end))
   end end;
