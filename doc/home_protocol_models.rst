@@ -13,7 +13,7 @@ choice and the eviction tracker. Both are checked exhaustively by rumur.
 ``make model`` builds and runs both from ``model/`` into ``build/model/``, the
 message model once per scenario. A run fails on any assertion, invariant or
 deadlock, and when it has no result after 300 seconds. ``make -C model
-pipeline-rules`` runs the pipeline model once with each of its four pipeline
+pipeline-rules`` runs the pipeline model once with each of its five pipeline
 rules switched off, and passes only if each of those runs breaks an invariant
 or an assertion.
 
@@ -121,18 +121,23 @@ offered in a cycle takes a free home tracker and enters hazard, after a
 released or parked waiter if there is one. In hazard it joins the tail of its
 line's chain or, leading its chain, reads the bank unless the queue is full.
 The RAM output is the set as it stood in the read cycle. Correct merges the
-queued writes over it, compare finds the hit way, the lowest free way and the
-victim from the set's pointer, and decide loads the tracker, sets the hold and
-the way record, takes the eviction tracker for a victim, or hands the line on.
-In the same cycle the eviction tracker's entry is written for the hazard
-stage, which puts a new request on the victim line behind it.
+queued writes over it, and compare finds the hit way, the lowest free way, the
+victim from the set's pointer and the candidate after the victim. Decide loads
+the tracker, sets the hold and the way record, takes the eviction tracker for
+a victim, or gives up. When the request in hazard in the decide cycle is on
+the victim line, decide takes the next candidate instead, or gives up with
+none. A request that gives up with a waiter behind it hands the line to that
+waiter and joins the tail of its chain in the decide cycle, ahead of a new
+request joining the line in that cycle. With no waiter it parks until a
+tracker writes or frees. The eviction tracker's entry is written in the
+decide cycle, so a later request on the victim line waits behind it.
 
 Each cycle one tracker may act: a loaded tracker pushes its filter write into
 the queue (which releases its hold and changes the agents' copies with it), and
 a tracker whose write is in frees, handing its line and way record to its
 successor. The bank writes the queue's head in a cycle without a lookup.
 
-Four pipeline rules are constants of the model:
+Five pipeline rules are constants of the model:
 
 .. list-table::
    :header-rows: 1
@@ -152,6 +157,9 @@ Four pipeline rules are constants of the model:
        request in compare behind it.
    * - ``VICTIM_SKIPS_FLIGHT``
      - A way whose line is in hazard, read or correct is not a victim.
+   * - ``VICTIM_SKIPS_ENTERING``
+     - A way whose line is in hazard in the decide cycle is not a victim.
+       Decide takes the candidate after it in pointer order, or gives up.
 
 Checks
 ------
@@ -162,9 +170,11 @@ Checks
 * No two ways hold one line.
 * At decide, the lookup's view of the line equals what the agents hold.
 * A free way is not held, and a way is held by one tracker at most.
-* A victim's line has no transaction, except a new request in hazard in the
-  same cycle, which the hazard stage puts behind the eviction tracker.
-* Two transactions never hold one line.
+* A victim's line has no transaction, a request in hazard in the decide
+  cycle included.
+* Two transactions never hold one line, and the trackers on a line form one
+  chain with one head and one tail. A new request counts from the hazard
+  stage, where it joins the chain.
 * Deadlock: from any state the environment may stop offering requests and let
   the lowest tracker act in every cycle, and this drain must reach an empty
   pipeline, empty queue and free trackers. A drain that cannot finish repeats
@@ -181,25 +191,28 @@ Left out
   the environment chooses.
 * More than one set or bank, the decide stall on snoop queue room, and the
   release pick's order among several waiters.
+* A give-up with a waiter behind it. With two home trackers no request gives
+  up while another request waits on its line, so the model never reaches the
+  tail join described above.
 
 Findings
 ========
 
 * With the rules of the specification and of *Mackerel home design*, neither
   model finds an error at the sizes given in `Results`_.
-* Each of the four pipeline rules is needed. Without any one of them the
-  pipeline model breaks the filter or the victim rule within 17 cycles (cases
-  1 to 4 below). The first three are rules of the design that the plan did
+* Each of the five pipeline rules is needed. Without any one of them the
+  pipeline model breaks the filter or the victim rule within 16 cycles (cases
+  1 to 5 below). The first three are rules of the design that the plan did
   not state.
 
 Results
 =======
 
-``make model`` ran every model in 17 to 45 seconds on eight cores, and the
-whole target in under six minutes with the C compiles. Scenarios 2 and 3 were
-cut to two agent requests, and the link reset left to scenario 1, after runs
-with three requests and a link reset passed 6.8 million states without an end
-in 600 seconds on two threads.
+``make model`` ran every model in 18 to 60 seconds on two threads
+(``RUMUR='rumur --threads 2'``), and the whole target in under eight minutes
+with the C compiles. Scenarios 2 and 3 were cut to two agent requests, and the
+link reset left to scenario 1, after runs with three requests and a link reset
+passed 6.8 million states without an end in 600 seconds on two threads.
 
 .. list-table::
    :header-rows: 1
@@ -224,7 +237,7 @@ in 600 seconds on two threads.
    * - home_pipeline
      - one set of two ways, three lines, two home trackers, one eviction
        tracker, queue of two, four requests
-     - 908,620
+     - 930,940
      - no error
 
 Counterexamples
@@ -253,3 +266,11 @@ C map to one set of two ways, and both ways are invalid at the start.
    B. A ReadShared of A is in read while a ReadShared of C compares and picks
    A's way as victim. Expected: C picks B's way, or waits, and A's request
    hits.
+5. Victim line entering hazard in the decide cycle
+   (``VICTIM_SKIPS_ENTERING``). Way 0 holds A, and a ReadShared of B
+   allocates way 1. A ReadShared of C misses, and B's filter write is pushed
+   in C's correct cycle, so way 0 is C's only candidate. B frees in C's
+   compare cycle, and a ReadShared of A from the other agent takes its
+   tracker and enters hazard in C's decide cycle. C takes A's way as victim
+   while A's request is in hazard. Expected: with no next candidate C gives
+   up and parks, and A's request hits way 0.

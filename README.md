@@ -169,7 +169,7 @@ Each figure names the make target that measured it.
 | home message model, scenario 1 (one line, link reset in a snooping write) | no error, no deadlock | 825,717 states, no error, 45 s | `make model` |
 | home message model, scenario 2 (one-way set, victim line blocked by the bridge) | no error, no deadlock | 337,843 states, no error, 17 s | `make model` |
 | home message model, scenario 3 (one-way set, read and write refusals at once) | no error, no deadlock | 454,917 states, no error, 28 s | `make model` |
-| home pipeline cycle model (one set of two ways, two trackers, eviction tracker) | no error, no deadlock | 908,620 states, no error, 32 s; each of its four pipeline rules needed | `make model`, `make -C model pipeline-rules` |
+| home pipeline cycle model (one set of two ways, two trackers, eviction tracker) | no error, no deadlock | 930,940 states, no error, 59 s on two threads; each of its five pipeline rules needed | `make model`, `make -C model pipeline-rules` |
 | containment unit alone, default configuration, before placement | under 30,000 cells | 61,493 cells (was 123,054) | `make -C syn cut_synth CUT=containment_default` |
 | fabric port alone, default configuration, before placement | under 35,000 cells | 33,347 cells (was 59,572) | `make -C syn cut_synth CUT=fabric_port_default` |
 | default design at 333 MHz, ASAP7, before placement | no negative slack | not re-run since the containment and fabric port rework; the last run, before them and five smaller fixes, had worst setup slack +0.492 ns (WC), hold -0.002 ns (BC, before clock tree and hold repair) and 519,312 cells | `make synth` |
