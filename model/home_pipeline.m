@@ -507,8 +507,9 @@ begin
   end;
 
   -- decide victim test
-  -- A request entering hazard now was not in flight when the decide item compared, so its
-  -- line is tested here, and decide takes the next candidate on a match.
+  -- Decide takes the next candidate when the victim's line enters hazard now, because that
+  -- request was not in flight when the decide item compared. The test runs ahead of compare,
+  -- which excludes the ways decide takes.
   if d_item.valid & d_match.victim_found & VICTIM_SKIPS_ENTERING & h_item.valid
      & trk[h_item.trk].line = d_ways[d_match.victim_way].line then
     d_match.victim_found := d_match.next_found;
