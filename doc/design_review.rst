@@ -238,10 +238,14 @@ is named as failing.
      - ``home_h1_victim_blocked_oneway`` and ``_default`` (this sequence),
        scenario 2 of the message model ``home_message`` (``make model``),
        the victim runs and ``race_flight`` runs of the pipeline unit
-       bench, and ``home_victim_waiter_default`` and ``_oneway`` (a released
-       waiter's line offered as a victim). The victim check does not yet
-       count a request entering in the decide cycle
-       (``home_evict_every_miss_oneway``, failing, listed)
+       bench, ``home_victim_waiter_default``, ``_oneway`` and
+       ``home_victim_ack_*`` (a released waiter's line offered as a
+       victim), ``home_victim_arrival_*`` and
+       ``home_evict_every_miss_oneway`` (a request for the victim line
+       arriving in every cycle around the victim's decide),
+       ``home_victim_give_up_*`` (a request that gives up and goes to the
+       tail), ``home_victim_rand_oneway``, and the hazard CAM proofs
+       ``mkc_hn_cam_chain`` and ``mkc_hn_cam_victim`` (``make formal``)
    * - H2
      - high
      - Eight home trackers and four CPU ports leave three shared trackers

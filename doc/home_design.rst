@@ -256,7 +256,8 @@ the ways the item ahead in decide takes in this cycle, whose holds are not set
 yet, and the ways a tracker wrote after the item's merge, whose holds have
 dropped while the merged entry is stale. The pipeline model of *Home protocol
 models* finds a broken filter or victim rule without either of them, and
-without the in-flight line test or the wait of the queue head below.
+without the in-flight line test, the decide-cycle test or the wait of the queue
+head below.
 
 Together these tests find exactly the ways whose line has no transaction,
 entries written in the same cycle counted, without comparing every way's line
