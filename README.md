@@ -157,7 +157,7 @@ Each figure names the make target that measured it.
 | strict reads and writes in one stream at once | 0.66 lines per cycle each way | writes 0.700, reads 0.699 | `make test` (`top_mixed_throughput_default`) |
 | commit rate of the ordering engine with every completion present | 1 line per cycle | 1.000 at 8, 32, 64 and 128 write trackers | `make test` (`order_engine_*`) |
 | failing completion at the fabric port to `irq` | 16 cycles | 6 cycles, worst over every failing completion of the 39 runs that print it | `make test` (`RESULT irq_latency_max`) |
-| tests of both blocks | every run passes or is a listed known failure | 288 runs (unit, top level, home, system; 14 configurations): 268 pass, 20 are listed known failures (2 of the bridge, 18 of the home) in the instrumented build; in the plain build `home_rand_small` and `home_evict_every_miss_oneway` fail and `home_rand_tag_reuse_default` passes, each listed | `make coverage` (the runs of `make test`, instrumented), `make test` (home runs) |
+| tests of both blocks | every run passes or is a listed known failure | 299 runs (unit, top level, home, system): in the plain build 283 pass and 16 are listed known failures (2 of the bridge, 14 of the home); `home_rand_small` and `home_link_reset_clean_default` fail only in the instrumented build and `home_rand_tag_reuse_default` only there passes, each listed | `make test`, `make coverage` (the runs of `make test`, instrumented) |
 | line and branch coverage of the bridge's RTL, exclusions with reasons | 90% each | lines 99.1% (1,954 of 1,971), branches 99.6% (794 of 797), 2 exclusions; per unit in *Mackerel-IOCU verification*, section "Coverage" | `make coverage` |
 | cover points of the test plan | every one hit | 93 of 93 | `make coverage` |
 | properties proved at small sizes | every proof passes | 24 of 24 pass: ordering engine (age, fence, CAM, progress, line ownership), containment hold, top-level commit order and responses (BMC, depths 24, 15 and 17), tags, fabric credits and resend, the home's hazard CAM chains and victim rule (BMC, depths 12 and 13), with their cover runs; listed in *Mackerel-IOCU verification*, section "Formal proofs" | `make formal` |
@@ -177,7 +177,7 @@ Each figure names the make target that measured it.
 | layout of the other six cuts | the same | no result; see known issues | `make pnr` |
 | synthesized netlist of the small configuration against the top-level testbench in Verilator | passes | `top_rand_small` passed before the containment and fabric port rework; not re-run | `make pnr` (`dv/gate/run.sh`) |
 | home: one request per cycle into the pipeline over random sets, no eviction, with every update write | 1 per cycle | 1.000 at every seed run (`home_pipeline_h5_throughput_default`, `_2_default`, deepest bank queue 4 and 5 of 12); 1.000 at the home top level | `make test` (`home_pipeline_h5_throughput_*`, `home_h5_alloc_rate_default`) |
-| home: the home's top-level runs | every run passes | 57 runs: 39 pass in the plain build and 41 in the instrumented one (every directed flow, eviction, H1, H3, H5, register, memory error, poison and irq run, the link reset sweeps, and random runs at the default and large sizes), the others fail and are listed | `make test` (`home_*`), `make coverage` |
+| home: the home's top-level runs | every run passes | 64 runs: 51 pass in the plain build (every directed flow, eviction, victim, H1, H3, H4, H5, register, memory error, poison, timeout and irq run, the link reset sweeps, and random runs at the default, small, one-way and large sizes), the others fail and are listed | `make test` (`home_*`) |
 | system: bridge and eight homes | 0.9 lines per cycle of strict writes, with and without CPU copies, and of reads | strict writes without CPU copies 1.000, with every line held by an agent 0.991, reads over 16 IDs 0.998; the producer-consumer and error runs pass with the CPU observer checking. The write figure above the bridge's own 0.918 has not been cross-checked against the bridge bench | `make test` (`system_*`) |
 
 ## Known issues
@@ -248,36 +248,35 @@ Weaknesses of the bridge found by reasoning or by a probe:
 
 Home node (under construction):
 
-- 18 of the 57 top-level runs of the home fail and are listed with the symptom of their last
-  diagnosis: requests refused after the home served them (random runs at the mixed and
-  minimum-pool sizes, H2, and the mid-traffic link reset at the mixed size), evictions while a
-  set has a free way, no I/O credit within the bound after an idle link reset, two data poison
-  events fewer than the model expects for bridge writes whose poisoned data arrived in the
-  cycle before a link reset, a missing B after a commit that hangs the line (H4), log records
-  after a main reset, a protocol record lost among messages injected two cycles apart, and a
-  snoop timeout that the reference model does not model (`home_unique_timeout_unlist_default`).
-- `home_rand_small` fails in the plain `make test` build (an I/O read-snapshot refused after it
-  was served) and `home_evict_every_miss_oneway` fails there too (the eviction of a line a
-  granted bridge write waits on). Both had passed in the instrumented build of `make coverage`,
-  whose random initial state differs.
-- The victim check does not count a request that enters the hazard check in the cycle the
-  decide stage takes its line as the victim, which *Mackerel home interface*, section "Ways and
-  victims", requires; `home_evict_every_miss_oneway` shows it with a bridge write. A mend that
-  counts it passes that run but makes `home_pipeline_abandon_small` fail: a requeued request
-  is not in its line's chain until it re-enters, so a new request can hold the line ahead of
-  it. The victim runs written for a released waiter (`home_victim_waiter_default`,
-  `_oneway`) pass with and without the mends of the victim check, so no port-level run yet
-  shows a released waiter taken as a victim.
-- `home_pipeline_abandon_2_small` fails in the pipeline's unit bench after abandoned bridge
-  requests: a request taken without waiting while another is on its line.
+- 13 of the 64 top-level runs of the home fail in the plain build and are listed with the
+  symptom of their last diagnosis: requests refused after the home served them (random runs
+  at the small, mixed and minimum-pool sizes, H2, and the mid-traffic link reset at the mixed
+  size), evictions while a set has a free way, no I/O credit within the bound after an idle
+  link reset, two data poison events fewer than the model expects for bridge writes whose
+  poisoned data arrived in the cycle before a link reset, log records after a main reset, and
+  a protocol record lost among messages injected two cycles apart.
+- `home_rand_small` fails only in the instrumented build of `make coverage` (an I/O
+  read-snapshot refused after it was served) and `home_rand_tag_reuse_default` only in the
+  plain build passes; the two builds start from different random initial states.
+- `home_pipeline_abandon_2_small`, `home_evict_every_miss_oneway`, `home_h4_timeouts_default`
+  and `home_unique_timeout_unlist_default` left the list: the first two after the victim check
+  counted a request entering in the decide cycle and a request that gives up joined its
+  chain's tail at once, the last two after the reference model learned the timeouts of
+  *Mackerel home interface* (and the H4 test waited for its write's B before holding the line).
+- The reference model accepts the memory read of an abandoned read within 16 cycles of a link
+  reset. A read stuck behind a full memory read queue for longer would be reported, although
+  the specification bounds it only with `mem_arready` high.
+- The pipeline cycle model runs at two home trackers, where a request that gives up never has
+  a waiter behind it; a copy at three trackers (5,181,112 states, 369 s on two threads) passed
+  but is over the model's five-minute limit and is not in `make model`.
 - Unexpected messages of one type in one cycle now reach the home's registers at once, so
   every one sets its status bit and counts within the bound, and all but one of them are lost
   records counted in `LOG_OVERFLOW`; the reference model expects every record and reports
   those bursts as ordering errors.
 - `home_ref`, the self-test of the home's reference model, fails since the coherence checker
   was changed for the random runs (snoop data held against the copy at the snoop, a store
-  after SnpOnce kept as the latest value): five of its legal sequences are rejected. This
-  run passed before the change.
+  after SnpOnce kept as the latest value): six of its legal sequences (three kinds at both
+  widths) are rejected. This run passed before the change.
 - Targets not yet measured: the home's latency bounds (grant within 6 cycles, first message
   within 9, memory AR within 9, completion 4 cycles after the last data, first data flit 4
   cycles after memory R, failing memory response to irq within 16). `make synth` has not run
@@ -288,10 +287,10 @@ Home node (under construction):
   were rewritten (the ingress's error slot and the refusal list), and h031 to h033 were drawn in
   their place. The rows of the data buffer, egress, memory port and snoop unit (7 rows) run in
   CI. Of the others, h007, h009, h021, h022 and h026 (pipeline) and h005 (tracker) were killed
-  in runs by hand; h006 and h010 (tracker) survive; h008 (pipeline) hangs its unit bench, which
-  has no cycle bound while it issues requests; h011, h012, h013, h015 to h017, h025 and h027
-  to h032 have not been run since their units changed or at all; h018 is waived by
-  argument. The pipeline, tracker, ingress and register rows are therefore not yet in CI.
+  in runs by hand; h006 and h010 (tracker) survive; h008 and h027 (pipeline) hang the
+  pipeline's unit bench, which has no cycle bound while it issues requests; h011, h012, h013,
+  h015 to h017, h025 and h028 to h032 have not been run since their units changed or at all;
+  h018 is waived by argument. The pipeline, tracker, ingress and register rows are therefore not yet in CI.
 - Coverage of the home (lines 98.6%, branches 96.0% in `make coverage`) is printed but not yet
   held to the 90% targets, and the home's only formal proofs are those of its hazard CAM.
 - A clean-clone `.ci/run` took 46 minutes (2,785 s) on 8 cores in its last run, over the
