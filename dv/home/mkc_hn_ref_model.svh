@@ -699,13 +699,14 @@ class mkc_hn_ref_model;
   endfunction
 
   // Another tracker on the line shows that a run shared with a read abandoned at the link
-  // reset was that read's.
+  // reset was that read's. A read unseen at the link reset counts as well, because the run
+  // already carries a tracker that its lookup may have decided.
   function void hand_over(mkc_hn_ref_run run);
     string reasons[$];
     bit found = 0;
     foreach (run.candidates[index]) begin
       mkc_hn_ref_txn txn = run.candidates[index];
-      bit abandoned_read = txn.abandoned && !txn.late && txn.is_io() && !txn.is_io_write();
+      bit abandoned_read = txn.abandoned && txn.is_io() && !txn.is_io_write();
       reasons.push_back(abandoned_read ? "" : "not the abandoned read");
       if (abandoned_read) found = 1;
     end
@@ -2368,7 +2369,8 @@ class mkc_hn_ref_model;
 
   // Past the late limit, or at the port's first credit, a request that nothing was seen
   // for had no lookup. It counts as dropped at the link reset, because its tracker would
-  // have freed there.
+  // have freed there. A read that shares a run whose snoops or memory read its lookup may
+  // have decided stays a candidate, as a read abandoned after its lookup.
   function void settle_late(bit credit = 0);
     mkc_hn_ref_txn kept[$];
     foreach (late[index]) begin
@@ -2377,6 +2379,11 @@ class mkc_hn_ref_model;
       if (txn.finished) continue;
       if (!credit && cycle <= txn.late_until) begin
         kept.push_back(txn);
+        continue;
+      end
+      if (run != null && run.candidates.size() > 1 && !txn.is_io_write()
+          && (run.read_issued || run.snooped != 0)) begin
+        txn.late = 0;
         continue;
       end
       if (run == null || run.candidates.size() > 1) begin
