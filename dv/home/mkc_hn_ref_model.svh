@@ -668,6 +668,7 @@ class mkc_hn_ref_model;
     mkc_hn_ref_line entry = line_of(line);
     mkc_hn_ref_run run;
     if (id_runs.exists(id) && id_runs[id].line != line) drop_late_read(id_runs[id]);
+    if (id_runs.exists(id) && id_runs[id].line != line) hand_over(id_runs[id]);
     if (entry.run != null && entry.run.id != id) drop_late_read(entry.run);
     if (id_runs.exists(id)) begin
       run = id_runs[id];
@@ -698,9 +699,10 @@ class mkc_hn_ref_model;
     return run;
   endfunction
 
-  // Another tracker on the line shows that a run shared with a read abandoned at the link
-  // reset was that read's. A read unseen at the link reset counts as well, because the run
-  // already carries a tracker that its lookup may have decided.
+  // Another tracker on the line, or the run's own tracker on another line or with a second
+  // memory read, shows that a run shared with a read abandoned at the link reset was that
+  // read's. A read unseen at the link reset counts as well, because the run already carries
+  // a tracker that its lookup may have decided.
   function void hand_over(mkc_hn_ref_run run);
     string reasons[$];
     bit found = 0;
@@ -1931,6 +1933,9 @@ class mkc_hn_ref_model;
     void'(burst_fields(what, addr, len, size, burst));
     if (entry.burst_open)
       fail($sformatf("line 0x%0h: %s while a burst is outstanding", line, what));
+    if (id_runs.exists(id) && id_runs[id].line == line && id_runs[id].read_done) begin
+      hand_over(id_runs[id]);
+    end
     run = run_for(id, line, 1, what);
     record = new();
     record.id = id;
