@@ -157,7 +157,7 @@ Each figure names the make target that measured it.
 | strict reads and writes in one stream at once | 0.66 lines per cycle each way | writes 0.700, reads 0.699 | `make test` (`top_mixed_throughput_default`) |
 | commit rate of the ordering engine with every completion present | 1 line per cycle | 1.000 at 8, 32, 64 and 128 write trackers | `make test` (`order_engine_*`) |
 | failing completion at the fabric port to `irq` | 16 cycles | 6 cycles, worst over every failing completion of the 39 runs that print it | `make test` (`RESULT irq_latency_max`) |
-| tests of both blocks | every run passes or is a listed known failure | 299 runs (unit, top level, home, system): in the plain build 283 pass and 16 are listed known failures (2 of the bridge, 14 of the home); `home_rand_small` and `home_link_reset_clean_default` fail only in the instrumented build and `home_rand_tag_reuse_default` only there passes, each listed | `make test`, `make coverage` (the runs of `make test`, instrumented) |
+| tests of both blocks | every run passes or is a listed known failure | 300 runs (unit, top level, home, system): in the plain build 284 pass and 16 are listed known failures (2 of the bridge, 14 of the home); `home_rand_small` fails only in the instrumented build, and `home_rand_tag_reuse_default` fails and `home_link_reset_data_default` passes only there, each listed | `make test`, `make coverage` (the runs of `make test`, instrumented) |
 | line and branch coverage of the bridge's RTL, exclusions with reasons | 90% each | lines 99.1% (1,954 of 1,971), branches 99.6% (794 of 797), 2 exclusions; per unit in *Mackerel-IOCU verification*, section "Coverage" | `make coverage` |
 | cover points of the test plan | every one hit | 93 of 93 | `make coverage` |
 | properties proved at small sizes | every proof passes | 24 of 24 pass: ordering engine (age, fence, CAM, progress, line ownership), containment hold, top-level commit order and responses (BMC, depths 24, 15 and 17), tags, fabric credits and resend, the home's hazard CAM chains and victim rule (BMC, depths 12 and 13), with their cover runs; listed in *Mackerel-IOCU verification*, section "Formal proofs" | `make formal` |
@@ -177,7 +177,7 @@ Each figure names the make target that measured it.
 | layout of the other six cuts | the same | no result; see known issues | `make pnr` |
 | synthesized netlist of the small configuration against the top-level testbench in Verilator | passes | `top_rand_small` passed before the containment and fabric port rework; not re-run | `make pnr` (`dv/gate/run.sh`) |
 | home: one request per cycle into the pipeline over random sets, no eviction, with every update write | 1 per cycle | 1.000 at every seed run (`home_pipeline_h5_throughput_default`, `_2_default`, deepest bank queue 4 and 5 of 12); 1.000 at the home top level | `make test` (`home_pipeline_h5_throughput_*`, `home_h5_alloc_rate_default`) |
-| home: the home's top-level runs | every run passes | 64 runs: 51 pass in the plain build (every directed flow, eviction, victim, H1, H3, H4, H5, register, memory error, poison, timeout and irq run, the link reset sweeps, and random runs at the default, small, one-way and large sizes), the others fail and are listed | `make test` (`home_*`) |
+| home: the home's top-level runs | every run passes | 65 runs: 52 pass in the plain build (every directed flow, eviction, victim, H1, H3, H4, H5, register, memory error, poison, timeout and irq run, the link reset sweeps, and random runs at the default, small, one-way and large sizes), the others fail and are listed | `make test` (`home_*`) |
 | system: bridge and eight homes | 0.9 lines per cycle of strict writes, with and without CPU copies, and of reads | strict writes without CPU copies 1.000, with every line held by an agent 0.991, reads over 16 IDs 0.998; the producer-consumer and error runs pass with the CPU observer checking. The write figure above the bridge's own 0.918 has not been cross-checked against the bridge bench | `make test` (`system_*`) |
 
 ## Known issues
@@ -248,7 +248,7 @@ Weaknesses of the bridge found by reasoning or by a probe:
 
 Home node (under construction):
 
-- 13 of the 64 top-level runs of the home fail in the plain build and are listed with the
+- 13 of the 65 top-level runs of the home fail in the plain build and are listed with the
   symptom of their last diagnosis: requests refused after the home served them (random runs
   at the small, mixed and minimum-pool sizes, H2, and the mid-traffic link reset at the mixed
   size), evictions while a set has a free way, no I/O credit within the bound after an idle
@@ -256,8 +256,9 @@ Home node (under construction):
   poisoned data arrived in the cycle before a link reset, log records after a main reset, and
   a protocol record lost among messages injected two cycles apart.
 - `home_rand_small` fails only in the instrumented build of `make coverage` (an I/O
-  read-snapshot refused after it was served) and `home_rand_tag_reuse_default` only in the
-  plain build passes; the two builds start from different random initial states.
+  read-snapshot refused after it was served), `home_rand_tag_reuse_default` fails only there,
+  and `home_link_reset_data_default` passes only there; the two builds start from different
+  random initial states.
 - `home_pipeline_abandon_2_small`, `home_evict_every_miss_oneway`, `home_h4_timeouts_default`
   and `home_unique_timeout_unlist_default` left the list: the first two after the victim check
   counted a request entering in the decide cycle and a request that gives up joined its
