@@ -940,8 +940,8 @@ home's top level.
      - 99.1% (1,954/1,971)
      - 99.6% (794/797)
    * - Home node
-     - 98.6% (2,805/2,846)
-     - 96.0% (918/956)
+     - 98.6% (2,817/2,856)
+     - 96.2% (937/974)
 
 The 15 containment lines that no run reaches are the bodies of three constant
 functions that build the source masks of the log lookups. They are evaluated at
