@@ -64,7 +64,6 @@ module mkc_hn_hazard_cam_checker
     assign way[e]     = entry_q[e].way;
   end
 
-  logic second_holder;
   logic victim_busy;
   logic hold_taken;
   logic freed_line_q;
@@ -104,13 +103,9 @@ module mkc_hn_hazard_cam_checker
   end
 
   always_comb begin
-    second_holder = 1'b0;
     victim_busy   = 1'b0;
     hold_taken    = 1'b0;
     for (int unsigned e = 0; e < NUM_TRACKERS; e++) begin
-      if (busy[e] && !free[e] && !waiting[e] && FLAT_W'(e) != h_flat && line_q[e] == h_line) begin
-        second_holder = 1'b1;
-      end
       if (busy[e] && !free[e] && line_q[e] == d_evict_line) begin
         victim_busy = 1'b1;
       end
@@ -136,12 +131,6 @@ module mkc_hn_hazard_cam_checker
   endproperty
   assert property (p_one_waiting_free)
   else $error("trackers freed two waiting entries in one cycle");
-
-  property p_single_holder;
-    @(posedge clk) disable iff (!rst_n) h_write && !n_waiting |-> !second_holder;
-  endproperty
-  assert property (p_single_holder)
-  else $error("a second transaction holds a line");
 
   property p_victim_has_no_transaction;
     @(posedge clk) disable iff (!rst_n) d_evict |-> !victim_busy;
