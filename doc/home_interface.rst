@@ -1193,7 +1193,9 @@ set that no tracker holds. If every way is valid, it takes a victim: the least
 recently allocated way that no tracker holds and whose line has no
 transaction in the pipeline's hazard check, entries written in the same cycle
 counted. A waiting request is such a transaction, so a line with waiters is
-never a victim. The victim needs a free eviction tracker, and the request
+never a victim. A request still at its port is not yet in the hazard check.
+It can wait there for any number of cycles, and its line can be taken as a
+victim meanwhile. The victim needs a free eviction tracker, and the request
 waits for the eviction (see `Eviction`_).
 
 A victim line with a transaction may be held by a bridge write until an
@@ -2100,10 +2102,11 @@ Where requests meet
        the previous contents after an abort.
    * - A request for a line that is a candidate victim, or an eviction of a
        line with waiters
-     - A line with any transaction, a waiting request included, is never a
-       victim. The requester takes another way or gives up its turn. Waiting
-       on such a line could close the loop in which the line's holder waits
-       for a bridge acknowledge that waits on the requester itself.
+     - A line with any transaction in the hazard check, a request waiting in
+       the line's chain included, is never a victim. The requester takes
+       another way or gives up its turn. Waiting on such a line could close
+       the loop in which the line's holder waits for a bridge acknowledge that
+       waits on the requester itself.
    * - A request for the victim line during its eviction
      - It waits on the line and then finds no entry.
    * - A resend on a blocked line
