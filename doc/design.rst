@@ -547,10 +547,62 @@ cycles, so events 16 cycles apart are never lost this way.
 The read buffer error comes three cycles after its beat, when the tag of a last
 beat may already be reused, so its address is taken from ``rt_cu_row_check``
 at the s1 stage and delayed to match. A record asks the round-robin arbiter for
-the log only once its line has arrived, and the arbiter moves one record
-(``mkc_err_record_t``) per cycle into the 16-entry log FIFO. A waiting record
-is dropped and counted as lost while the log is full, so the counters always
-balance against the log.
+the log only once its line has arrived and no older record of its type is held.
+The arbiter moves one record (``mkc_err_record_t``) per cycle into the
+16-entry log FIFO. A waiting record is dropped and counted as lost while the
+log is full, so the counters always balance against the log.
+
+Records of one type must enter the log in event order. Every type but
+``ERR_PROTOCOL`` has a single source, and a source holds one record at a time,
+so its records keep their order. Protocol errors come from five sources, and
+their messages take different paths to the holding registers. Cycle M is the
+cycle the message is at the fabric port.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 46 12 12
+
+   * - Source
+     - Messages
+     - At input
+     - Loaded
+   * - ``wt_cu_err``
+     - Completion for a write that has not sent its data or already has one
+     - M+1
+     - M+2
+   * - ``rt_cu_err[0]``
+     - Read flit for a row already in or a read with no request out
+     - M+2
+     - M+3
+   * - ``fp_cu_err[0]``
+     - Grant with no request out, for a read tag or outside every tracker,
+       credit grant from a slice that does not exist
+     - M+2
+     - M+3
+   * - ``fp_cu_err[1]``
+     - Retry with no request out, completion for a read tag or outside every
+       tracker
+     - M+2
+     - M+3
+   * - ``fp_cu_err[2]``
+     - Read flit for a write tag or outside every tracker, beat 1 at 512 bits
+     - M+2
+     - M+3
+
+``mkc_cu_log_order`` keeps one age bit for each pair of these holding
+registers, written whenever either of the two is loaded. A newly loaded record
+is younger than every record already held. Of two loaded in the same cycle,
+the write tracker's is the younger, because its message came a cycle later,
+and otherwise the lower source is the older. This gives event order as long as
+the sources of a type are at most one cycle apart between the port and the
+holding register. A held record asks for the log only when no older record of
+the same type is held, even if that older one still waits for its line.
+Records of other types are not held back. Messages of one cycle on several
+channels go in this order: the write tracker's completion, then the read
+tracker's flit, then the fabric port's request, response and data records.
+The checker stamps every held record with its own event cycle and fails if a
+record is pushed behind a younger one of its type or if a source reports a
+type that is not in its list.
 
 A stream is idle when none of ``fe_cu_stream_busy``, ``wt_cu_stream_busy``,
 ``rt_cu_stream_busy`` and ``oe_cu_stream_busy`` is set for it.

@@ -7,7 +7,7 @@ timeout 300
 smtbmc bitwuzla
 
 [script]
-read_slang --no-implicit-memories -G NUM_WR_TRACKERS=4 -G NUM_RD_TRACKERS=4 -G NUM_STREAMS=2 --top mkc_cu_hold_formal mkc_fabric_pkg.sv mkc_pkg.sv mkc_fifo.sv mkc_find_first.sv mkc_rr_arbiter.sv mkc_cu_lookup.sv mkc_cu_deadlines.sv mkc_containment.sv mkc_cu_hold_formal.sv
+read_slang --no-implicit-memories -G NUM_WR_TRACKERS=4 -G NUM_RD_TRACKERS=4 -G NUM_STREAMS=2 --top mkc_cu_hold_formal mkc_fabric_pkg.sv mkc_pkg.sv mkc_fifo.sv mkc_find_first.sv mkc_rr_arbiter.sv mkc_cu_lookup.sv mkc_cu_deadlines.sv mkc_cu_log_order.sv mkc_containment.sv mkc_cu_hold_formal.sv
 prep -top mkc_cu_hold_formal
 
 [files]
@@ -18,5 +18,6 @@ prep -top mkc_cu_hold_formal
 ../rtl/common/mkc_rr_arbiter.sv
 ../rtl/units/mkc_cu_lookup.sv
 ../rtl/units/mkc_cu_deadlines.sv
+../rtl/units/mkc_cu_log_order.sv
 ../rtl/units/mkc_containment.sv
 mkc_cu_hold_formal.sv

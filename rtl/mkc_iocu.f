@@ -39,6 +39,7 @@ rtl/units/mkc_fp_retry_queue.sv
 rtl/units/mkc_fabric_port.sv
 rtl/units/mkc_cu_lookup.sv
 rtl/units/mkc_cu_deadlines.sv
+rtl/units/mkc_cu_log_order.sv
 rtl/units/mkc_containment.sv
 rtl/units/mkc_regs.sv
 rtl/mkc_iocu.sv

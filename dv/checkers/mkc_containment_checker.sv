@@ -40,6 +40,8 @@ module mkc_containment_checker
   input mkc_idx_event_t             rt_cu_row_check,
   input mkc_err_event_t             event_q [NUM_SOURCES],
   input logic [NUM_SOURCES-1:0]     hold_valid,
+  input logic [NUM_SOURCES-1:0]     hold_wait,
+  input logic [NUM_SOURCES-1:0]     hold_oldest,
   input logic [NUM_SOURCES-1:0]     hold_load,
   input logic [NUM_SOURCES-1:0]     hold_take,
   input logic [NUM_SOURCES-1:0]     hold_lost,
@@ -371,6 +373,119 @@ module mkc_containment_checker
     end
   end
 
+  // TYPE ORDER
+  // Records of one type enter the log in the order of their events. Each held record is
+  // stamped here with its event cycle, the cycle its event stage saw it less the source's
+  // latency from the event to this unit's input. A message counts from the fabric port. The
+  // write tracker reports an unexpected completion one cycle after the port, the fabric port
+  // and the read tracker report two cycles after it. Every other type has one source, whose
+  // latency does not matter. A source that reports a type outside its own list below fails,
+  // because the stamps would then order it against sources of unknown latency.
+  localparam int unsigned RT_DATA_PORT = RT_BASE;
+  localparam int unsigned WT_ERR_PORT = WT_BASE;
+
+  function automatic logic [NUM_ERR_TYPES-1:0] type_bit(mkc_err_type_e kind);
+    return NUM_ERR_TYPES'(1) << kind;
+  endfunction
+
+  function automatic logic [NUM_ERR_TYPES-1:0] source_types(int unsigned p);
+    case (p)
+      0:             return type_bit(ERR_WR_CMP_DATA) | type_bit(ERR_WR_CMP_NONDATA);
+      1:             return type_bit(ERR_WBUF_DED);
+      2:             return type_bit(ERR_WR_TIMEOUT);
+      FE_BASE:       return type_bit(EVT_WBUF_SEC);
+      FE_BASE + 1:   return type_bit(EVT_DEV_POISON);
+      FE_RANGE_PORT: return type_bit(ERR_STREAM_RANGE);
+      WT_ERR_PORT:   return type_bit(ERR_PROTOCOL);
+      RT_DATA_PORT:  return type_bit(ERR_RD_DATA) | type_bit(ERR_RD_POISON) | type_bit(ERR_PROTOCOL);
+      RT_ECC_PORT:   return type_bit(ERR_RBUF_DED) | type_bit(EVT_RBUF_SEC);
+      RT_BASE + 2:   return type_bit(ERR_RD_TIMEOUT);
+      default:       return type_bit(ERR_PROTOCOL);
+    endcase
+  endfunction
+
+  function automatic longint source_latency(int unsigned p);
+    if (p == WT_ERR_PORT) return 1;
+    if (p == RT_DATA_PORT || p >= FP_BASE) return 2;
+    return 0;
+  endfunction
+
+  longint        order_cycle;
+  longint        held_stamp [NUM_SOURCES];
+  mkc_err_type_e held_kind [NUM_SOURCES];
+  longint        pushed_stamp [NUM_ERR_TYPES];
+  int unsigned   taken;
+  logic          order_wait;  // a ready record waits for an older one of its type
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_cycle = 0;
+      for (int unsigned k = 0; k < NUM_ERR_TYPES; k++) begin
+        pushed_stamp[k] = -1;
+      end
+    end else begin
+      for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+        if (event_q[p].valid) begin
+          assert (source_types(p) [event_q[p].kind])
+          else
+            $error(
+                "source %0d reported type %0d, which it is not known to report", p, event_q[p].kind
+            );
+        end
+      end
+
+      if (log_push) begin
+        taken = NUM_SOURCES;
+        for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+          if (hold_take[p]) taken = p;
+        end
+        if (taken < NUM_SOURCES) begin
+          assert (held_kind[taken] == log_record.kind)
+          else
+            $error(
+                "source %0d pushed type %0d, its holding register was loaded with %0d",
+                taken,
+                log_record.kind,
+                held_kind[taken]
+            );
+          assert (held_stamp[taken] >= pushed_stamp[held_kind[taken]])
+          else
+            $error(
+                "type %0d: record of event cycle %0d pushed after one of cycle %0d",
+                held_kind[taken],
+                held_stamp[taken],
+                pushed_stamp[held_kind[taken]]
+            );
+          for (int unsigned q = 0; q < NUM_SOURCES; q++) begin
+            if (q != taken && hold_valid[q] && held_kind[q] == held_kind[taken]) begin
+              assert (held_stamp[q] >= held_stamp[taken])
+              else
+                $error(
+                    "type %0d: source %0d of event cycle %0d passed source %0d of cycle %0d",
+                    held_kind[taken],
+                    taken,
+                    held_stamp[taken],
+                    q,
+                    held_stamp[q]
+                );
+            end
+          end
+          pushed_stamp[held_kind[taken]] = held_stamp[taken];
+        end
+      end
+
+      for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+        if (hold_load[p]) begin
+          held_stamp[p] = order_cycle - 1 - source_latency(p);
+          held_kind[p]  = event_q[p].kind;
+        end
+      end
+      order_cycle = order_cycle + 1;
+    end
+  end
+
+  assign order_wait = |(hold_valid & ~hold_wait & ~hold_oldest);
+
   // COVER POINTS
   mkc_stream_state_e state_last_q [NUM_STREAMS];
   logic [4:0]        moved;   // the five stream transitions, in the order of the covers below
@@ -445,6 +560,10 @@ module mkc_containment_checker
   cover_protocol_error_write_tag :
   cover property (@(posedge clk) disable iff (!rst_n) protocol_write_tag);
 
+  // a record held back behind an older one of its type
+  cover_log_order_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) order_wait);
+
   // REACH COUNTS
   // Directed top-level tests read these by hierarchical name to show that they hit their corner.
   int unsigned reach_protocol_error_write_tag;
@@ -495,6 +614,8 @@ bind mkc_containment mkc_containment_checker #(
   .rt_cu_row_check (rt_cu_row_check),
   .event_q         (event_q),
   .hold_valid      (hold_valid),
+  .hold_wait       (hold_wait_q),
+  .hold_oldest     (hold_oldest),
   .hold_load       (hold_load),
   .hold_take       (hold_take),
   .hold_lost       (hold_lost),

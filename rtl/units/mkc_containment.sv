@@ -417,6 +417,14 @@ module mkc_containment
     return mask;
   endfunction
 
+  function automatic logic [NUM_SOURCES-1:0] shared_source_mask();
+    logic [NUM_SOURCES-1:0] mask;
+    for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+      mask[p] = p == WT_BASE || p == RT_BASE || p >= FP_BASE;
+    end
+    return mask;
+  endfunction
+
   localparam logic [NUM_SOURCES-1:0] WRITE_SOURCES = write_source_mask();
   localparam logic [NUM_SOURCES-1:0] READ_SOURCES = read_source_mask();
   localparam logic [NUM_SOURCES-1:0] EARLY_WRITE_SOURCES = early_write_mask();
@@ -497,7 +505,37 @@ module mkc_containment
     end
   end
 
-  assign hold_ready = hold_valid & ~hold_wait_q;
+  // LOG ORDER
+  // A held record asks for the log only while no older record of its type is held, so each
+  // type enters the log in event order. Protocol errors are the only type with several
+  // sources. The write tracker reports an unexpected completion in its decode cycle, a cycle
+  // sooner after the message than the fabric port and the read tracker report theirs.
+  localparam logic [NUM_SOURCES-1:0] SHARED_SOURCES = shared_source_mask();
+  localparam logic [NUM_SOURCES-1:0] SOONER_SOURCES = NUM_SOURCES'(1) << WT_BASE;
+
+  mkc_err_type_e          hold_kind [NUM_SOURCES];
+  logic [NUM_SOURCES-1:0] hold_oldest;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_SOURCES; p++) begin
+      hold_kind[p] = hold_q[p].kind;
+    end
+  end
+
+  mkc_cu_log_order #(
+    .NUM_SOURCES (NUM_SOURCES),
+    .SHARED      (SHARED_SOURCES),
+    .SOONER      (SOONER_SOURCES)
+  ) u_log_order (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .load_i   (hold_load),
+    .valid_i  (hold_valid),
+    .kind_i   (hold_kind),
+    .oldest_o (hold_oldest)
+  );
+
+  assign hold_ready = hold_valid & ~hold_wait_q & hold_oldest;
 
   mkc_rr_arbiter #(
     .N(NUM_SOURCES)
