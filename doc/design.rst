@@ -854,9 +854,8 @@ smaller ones (FIFOs of a few entries, arbiters, the tracker line modules) into
 their parent, where they are counted. Area is the sum of the cell footprints,
 macros included.
 The containment row is the exception. It comes from the unit's own cut
-(``containment_default``), synthesized after its line capture and timeout scan
-were rebuilt. The whole-design row still counts the old unit, which had 123,128
-cells in that run.
+(``containment_default``) of the current unit. The whole-design row still
+counts the old unit, which had 123,128 cells in that run.
 
 .. list-table::
    :header-rows: 1
@@ -893,9 +892,9 @@ cells in that run.
      - 7,529
      - 0
    * - Containment
-     - 61,493
-     - 6,489
-     - 7,945
+     - 60,543
+     - 6,499
+     - 7,856
      - 0
    * - Registers
      - 6,021
@@ -1005,8 +1004,10 @@ needed. The fabric port's ready order is now kept as a group number per tag
 mux behind each of its eleven error sources. The records now share
 one write and one read lookup, and the timeout scan reads its deadlines and
 streams through AND-OR lookups as well. Of the remaining cells, the timeout
-deadlines of the 160 trackers take 25,000, the lookups of the log 10,800, the
-log FIFO 5,100 and the counters, holding registers and stream hold the rest.
+deadlines of the 160 trackers take 24,800, the line lookups of the log 9,700,
+the stream lookups of the fabric port's records 2,700, the log FIFO 5,100 and
+the log order about 100 (10 flops). The counters, holding registers and stream
+hold take the rest.
 
 Timing at 3.0 ns
 ================
@@ -1182,7 +1183,7 @@ cut has a placement density of 0.60.
    * - ``containment_mixed``
      - ``mkc_containment``
      - 32 write and 48 read trackers, 4 streams
-     - 33,665
+     - 33,709
      - 40%
      - no
    * - ``regs_default``
