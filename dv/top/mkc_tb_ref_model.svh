@@ -22,7 +22,9 @@ class mkc_tb_log_record;
   longint line_addr;
   longint cycle;
   bit     any_stream;   // a read the model could not tie to one stream
+  bit     any_line;     // a tag of an idle tracker, whose line address is not specified
   int     op_uid = -1;  // unsent line op that may have timed out, its tag unknown
+  longint passed_by = -1;  // event whose record came first, when this one was taken as lost
 
   function string describe();
     return $sformatf(
@@ -121,6 +123,7 @@ class mkc_tb_ref_model;
   int            count_exact[NUM_ERR_TYPES];
   int            count_possible[NUM_ERR_TYPES];    // upper bound on top of count_exact
   int            records_skipped;                  // expected records missing from the log
+  mkc_tb_log_record log_lost[NUM_ERR_TYPES][$];    // the records behind records_skipped
   int            stream_errors_exact[MAX_STREAMS];
   int            stream_errors_possible[MAX_STREAMS];
   longint        reenables[MAX_STREAMS][$];
@@ -165,6 +168,7 @@ class mkc_tb_ref_model;
     end
     for (int kind = 0; kind < NUM_ERR_TYPES; kind++) begin
       log_exact[kind].delete();
+      log_lost[kind].delete();
       count_exact[kind]    = 0;
       count_possible[kind] = 0;
     end
@@ -1279,7 +1283,7 @@ class mkc_tb_ref_model;
   // A read request names no stream, so when two reads of one line wait the model may have
   // given the request to the wrong one. Its record may then carry either stream.
   function void expect_record(int kind, int stream, bit tag_valid, int tag, longint line,
-                              longint cycle, bit definite, bit any_stream = 0);
+                              longint cycle, bit definite, bit any_stream = 0, bit any_line = 0);
     mkc_tb_log_record record = new();
     bit               counted = kind <= int'(ERR_STREAM_RANGE) && stream < cfg.num_streams;
     record.kind       = kind;
@@ -1289,6 +1293,7 @@ class mkc_tb_ref_model;
     record.line_addr  = line;
     record.cycle      = cycle;
     record.any_stream = any_stream;
+    record.any_line   = any_line;
     if (any_stream) begin
       for (int other = 0; other < cfg.num_streams && other < MAX_STREAMS; other++)
       stream_errors_possible[other]++;
@@ -1311,6 +1316,16 @@ class mkc_tb_ref_model;
     return count;
   endfunction
 
+  // Once the log has been read out, the records of the type still expected were lost, so a
+  // later record cannot be taken for one of them.
+  function int close_records(int kind);
+    int count = log_exact[kind].size();
+    foreach (log_exact[kind][position]) log_lost[kind].push_back(log_exact[kind][position]);
+    log_exact[kind].delete();
+    records_skipped += count;
+    return count;
+  endfunction
+
   // An event counted but not checked record by record, such as device poison.
   function void expect_count(int kind, int stream, bit definite);
     bit counted = kind <= int'(ERR_STREAM_RANGE) && stream < cfg.num_streams;
@@ -1324,13 +1339,14 @@ class mkc_tb_ref_model;
     return left.kind == right.kind && (left.stream == right.stream || left.any_stream || right.any_stream) &&
            left.tag_valid == right.tag_valid &&
            (!left.tag_valid || (left.tag == right.tag || left.op_uid >= 0 || right.op_uid >= 0) &&
-            left.line_addr == right.line_addr);
+            (left.line_addr == right.line_addr || left.any_line || right.any_line));
   endfunction
 
   // Records of one type come in event order, and a lost record leaves a gap. Events of one
   // cycle, such as an AW and an AR, may come in either order, and timeouts fire in an order the
   // model does not know.
   function void check_record(mkc_tb_log_record seen);
+    int found = -1;
     if (seen.kind >= NUM_ERR_TYPES) begin
       mkc_tb_error($sformatf("log record of unknown %s", seen.describe()));
       return;
@@ -1339,13 +1355,24 @@ class mkc_tb_ref_model;
       mkc_tb_error($sformatf("log record without a tag carries a tag or line: %s", seen.describe()
                    ));
     end
+
+    // Expectations are not always made in event order, so the record goes to the earliest event
+    // it fits, and every earlier event of its type lost its record.
     foreach (log_exact[seen.kind][position]) begin
-      mkc_tb_log_record match = log_exact[seen.kind][position];
-      if (!same_record(match, seen)) continue;
-      log_exact[seen.kind].delete(position);
+      if (!same_record(log_exact[seen.kind][position], seen)) continue;
+      if (found < 0 || log_exact[seen.kind][position].cycle < log_exact[seen.kind][found].cycle)
+        found = position;
+    end
+    if (found >= 0) begin
+      mkc_tb_log_record match = log_exact[seen.kind][found];
+      log_exact[seen.kind].delete(found);
       if (seen.kind == int'(ERR_WR_TIMEOUT) || seen.kind == int'(ERR_RD_TIMEOUT)) return;
-      while (log_exact[seen.kind].size() > 0 && log_exact[seen.kind][0].cycle < match.cycle) begin
-        void'(log_exact[seen.kind].pop_front());
+      for (int position = log_exact[seen.kind].size() - 1; position >= 0; position--) begin
+        mkc_tb_log_record lost = log_exact[seen.kind][position];
+        if (lost.cycle >= match.cycle) continue;
+        lost.passed_by = match.cycle;
+        log_lost[seen.kind].push_back(lost);
+        log_exact[seen.kind].delete(position);
         records_skipped++;
       end
       return;
@@ -1362,6 +1389,20 @@ class mkc_tb_ref_model;
     end
     if (seen.kind == int'(EVT_DEV_POISON) && count_possible[EVT_DEV_POISON] + count_exact[EVT_DEV_POISON] > 0 &&
         seen.stream < cfg.num_streams) begin
+      return;
+    end
+    foreach (log_lost[seen.kind][position]) begin
+      mkc_tb_log_record lost = log_lost[seen.kind][position];
+      if (!same_record(lost, seen)) continue;
+      mkc_tb_error($sformatf(
+                   "log record %s of the event in cycle %0d is out of event order, %s",
+                   seen.describe(),
+                   lost.cycle,
+                   (lost.passed_by < 0) ? "after the log was read out" : $sformatf(
+                       "after the record of the event in cycle %0d", lost.passed_by)
+                   ));
+      log_lost[seen.kind].delete(position);
+      records_skipped--;
       return;
     end
     mkc_tb_error($sformatf(
