@@ -8,6 +8,7 @@ function automatic void configure_test();
   configure_fabric_test();
   configure_ordering_test();
   configure_log_test();
+  configure_protocol_order_test();
   case (cfg.test)
     "rand": begin
       cfg.w_early_percent = 10;
@@ -139,6 +140,10 @@ task automatic run_test();
     "w_ahead_of_aw":        test_w_ahead_of_aw();
     "untagged_read_lines":  test_untagged_read_lines();
     "count_saturation":     test_count_saturation();
+    "protocol_order_pair":    test_protocol_order_pair();
+    "protocol_order_pairs":   test_protocol_order_pairs();
+    "protocol_order_triples": test_protocol_order_triples();
+    "protocol_order_tracker": test_protocol_order_tracker();
     default: mkc_tb_error($sformatf("unknown test %s", cfg.test));
   endcase
 endtask
@@ -685,3 +690,383 @@ endtask
 
 `include "tb_iocu_tests_errors.svh"
 `include "tb_iocu_tests_axi.svh"
+
+// PROTOCOL RECORD ORDER
+// Unexpected fabric messages close together must leave their ERR_PROTOCOL records in the log in
+// the order of the messages at the port, those of one cycle in either order. A record the log
+// does not take counts in LOG_OVERFLOW and sets INT_STATUS bit 15, and every message counts in
+// COUNTER[8]. Each pattern starts with an empty log and every RX credit back, and the log is
+// read out ORDER_SETTLE cycles after its last message.
+localparam int ORDER_SETTLE = 80;
+localparam int ORDER_HIGH_TAG = 250;
+localparam int ORDER_WRITE_TAG = 7;
+
+typedef struct {
+  int channel;  // 0 request, 1 response, 2 data
+  bit idle;     // names an idle tracker, otherwise a tag above every tracker
+  int tag;      // -1 for a random one of its kind
+  int offset;   // cycles after the first message of the pattern
+} mkc_tb_order_step_t;
+
+typedef enum int {
+  ORDER_WRITE_COMPLETION_BEFORE_GRANT,
+  ORDER_WRITE_SECOND_GRANT,
+  ORDER_WRITE_READ_FLIT,
+  ORDER_READ_GRANT,
+  ORDER_READ_COMPLETION,
+  ORDER_PHASES
+} mkc_tb_order_phase_e;
+
+int order_patterns;
+int order_failed;
+int order_lost;
+
+function automatic void configure_protocol_order_test();
+  if (cfg.test.len() < 15 || cfg.test.substr(0, 14) != "protocol_order_") return;
+  home.check_rx_credits = 1;
+  cfg.cpu_poll_percent  = 0;
+  cfg.max_cycles        = 400000;
+  // Every pattern runs to the end, so the report can give how many of them fail.
+  mkc_tb_error_limit    = 400;
+  if (cfg.test == "protocol_order_tracker") begin
+    cfg.aw_valid_percent = 100;
+    cfg.w_valid_percent  = 100;
+    cfg.ar_valid_percent = 100;
+    cfg.bready_percent   = 100;
+    cfg.rready_percent   = 100;
+    cfg.w_lag_max        = 0;
+    cfg.set_wr_latency(20, 40);
+    cfg.set_rd_latency(20, 40);
+  end
+endfunction
+
+function automatic string channel_name(int channel);
+  string names[3] = '{"request", "response", "data"};
+  return names[channel];
+endfunction
+
+function automatic mkc_tb_home_kind_e channel_message(int channel);
+  mkc_tb_home_kind_e kinds[3] = '{HOME_GRANT, HOME_COMPLETION, HOME_READ_DATA};
+  return kinds[channel];
+endfunction
+
+// Grants and completions carry write tags and read flits read tags. An idle tracker is not
+// named twice in one pattern, so the records of a pattern differ where they can.
+function automatic int order_tag(int channel, bit idle, ref int taken[$]);
+  int  tag;
+  bit  repeated;
+  int  trackers = NUM_WR_TRACKERS + NUM_RD_TRACKERS;
+  if (!idle) return mkc_tb_percent(30) ? trackers : mkc_tb_range(trackers, 255);
+  do begin
+    tag = (channel == 2) ? mkc_tb_range(NUM_WR_TRACKERS, trackers - 1) :
+          mkc_tb_range(0, NUM_WR_TRACKERS - 1);
+    repeated = 0;
+    foreach (taken[index]) if (taken[index] == tag) repeated = 1;
+  end while (repeated);
+  taken.push_back(tag);
+  return tag;
+endfunction
+
+// The stream and line address of an idle tracker's record are not specified.
+function automatic mkc_tb_home_msg order_stray(int channel, bit idle, int tag, longint due);
+  mkc_tb_home_msg message;
+  message = home.inject_stray(channel_message(channel), mkc_tb_range(0, NUM_SLICES - 1), tag, FAB_OK,
+                              due);
+  if (idle) ref_model.expect_record(ERR_PROTOCOL, 0, 1, tag, 0, due, 1, 1, 1);
+  else ref_model.expect_record(ERR_PROTOCOL, 0, 0, 0, 0, due, 1);
+  return message;
+endfunction
+
+task automatic order_start(string what, output mkc_tb_error_counts_t earlier);
+  read_error_counts(earlier);
+  if (earlier.in_log != 0 || earlier.int_status != 0 || irq) begin
+    mkc_tb_error($sformatf("%s: %0d records in the log, INT_STATUS 0x%08h, irq %0d before the first message",
+                           what, earlier.in_log, earlier.int_status, irq));
+  end
+endtask
+
+// Stream 0 counts every message above the trackers, and the count of an idle tracker's event
+// goes to the stream it carries, which may be stream 0 too.
+task automatic order_check(mkc_tb_home_msg messages[$], mkc_tb_error_counts_t earlier,
+                           int stream_low, int stream_high, string what);
+  mkc_tb_error_counts_t later;
+  int                   popped = log_popped;
+  int                   sent = messages.size();
+  int                   errors = mkc_tb_errors;
+  longint               last_due = 0;
+  longint               lost;
+  logic [31:0]          status_expected;
+  foreach (messages[index]) if (messages[index].due > last_due) last_due = messages[index].due;
+  while (edge_count < last_due + ORDER_SETTLE) wait_cycles(1);
+  foreach (messages[index]) begin
+    if (messages[index].port_cycle != messages[index].due) begin
+      mkc_tb_error($sformatf("%s: the home sent message %0d in cycle %0d, planned %0d", what, index,
+                             messages[index].port_cycle, messages[index].due));
+    end
+  end
+
+  read_error_counts(later);
+  drain_log();
+  void'(ref_model.close_records(ERR_PROTOCOL));
+  popped = log_popped - popped;
+  lost   = later.overflow - earlier.overflow;
+  status_expected = (32'(1) << ERR_PROTOCOL) | ((lost > 0) ? 32'h8000 : 32'h0);
+  if (later.counter - earlier.counter != sent) begin
+    mkc_tb_error($sformatf("%s: COUNTER[8] grew by %0d, expected %0d", what,
+                           later.counter - earlier.counter, sent));
+  end
+  if (popped != later.in_log || longint'(popped) + lost != sent) begin
+    mkc_tb_error($sformatf("%s: LOG_STATUS gave %0d records, %0d were popped and %0d lost, expected %0d in all",
+                           what, later.in_log, popped, lost, sent));
+  end
+  if (later.stream_count - earlier.stream_count < stream_low ||
+      later.stream_count - earlier.stream_count > stream_high ||
+      later.status_count - earlier.status_count != later.stream_count - earlier.stream_count) begin
+    mkc_tb_error($sformatf("%s: S_ERR_COUNT[0] grew by %0d and the count in S_STATUS[0] by %0d, expected %0d to %0d",
+                           what, later.stream_count - earlier.stream_count,
+                           later.status_count - earlier.status_count, stream_low, stream_high));
+  end
+  if (later.int_status != status_expected) begin
+    mkc_tb_error($sformatf("%s: INT_STATUS 0x%08h with %0d records lost, expected 0x%08h", what,
+                           later.int_status, lost, status_expected));
+  end
+  clear_interrupts();
+
+  order_patterns++;
+  order_lost += int'(lost);
+  if (lost > 0) mkc_tb_note($sformatf("%0d records lost: %s", lost, what));
+  if (mkc_tb_errors != errors) begin
+    order_failed++;
+    mkc_tb_note($sformatf("pattern failed: %s", what));
+  end
+endtask
+
+function automatic string describe_steps(mkc_tb_order_step_t steps[$]);
+  string text = "";
+  foreach (steps[index]) begin
+    string tag_kind = "high";
+    if (steps[index].idle) tag_kind = "idle";
+    if (index > 0) text = {text, ", "};
+    text = {text, $sformatf("%s %s +%0d", channel_name(steps[index].channel), tag_kind,
+                            steps[index].offset)};
+  end
+  return text;
+endfunction
+
+// The first message is at the port 4 cycles from now, or in cycle first_due when given.
+task automatic order_pattern(mkc_tb_order_step_t steps[$], longint first_due = -1,
+                             bit counts_known = 0);
+  mkc_tb_error_counts_t earlier;
+  mkc_tb_home_msg       messages[$];
+  int                   taken[$];
+  int                   high_tags = 0;
+  int                   idle_tags = 0;
+  string                what = describe_steps(steps);
+  if (counts_known) earlier = '{0, 0, 0, 0, 0, 32'h0};
+  else order_start(what, earlier);
+  if (first_due < 0) first_due = edge_count + 4;
+  foreach (steps[index]) begin
+    int tag = steps[index].tag;
+    if (tag < 0) tag = order_tag(steps[index].channel, steps[index].idle, taken);
+    messages.push_back(order_stray(steps[index].channel, steps[index].idle, tag,
+                                   first_due + steps[index].offset));
+    if (steps[index].idle) idle_tags++;
+    else high_tags++;
+    what = {what, (index == 0) ? ":" : ",", $sformatf(" tag %0d", tag)};
+  end
+  irq_pending.push_back(first_due);
+  order_check(messages, earlier, high_tags, high_tags + idle_tags, what);
+endtask
+
+function automatic mkc_tb_order_step_t order_step(int channel, bit idle, int offset, int tag = -1);
+  mkc_tb_order_step_t step;
+  step.channel = channel;
+  step.idle    = idle;
+  step.tag     = tag;
+  step.offset  = offset;
+  return step;
+endfunction
+
+function automatic void order_report(string name);
+  $display("RESULT protocol_order %s patterns=%0d failed=%0d records_lost=%0d", name, order_patterns,
+           order_failed, order_lost);
+endfunction
+
+function automatic bit order_tags_fit();
+  if (NUM_WR_TRACKERS + NUM_RD_TRACKERS <= ORDER_HIGH_TAG && NUM_WR_TRACKERS > ORDER_WRITE_TAG)
+    return 1;
+  mkc_tb_error("the configuration leaves no tag above every tracker, or has no write tag 7");
+  return 0;
+endfunction
+
+// The reported case: a data-buffer grant for tag 250 in cycle 3 after reset and an OK
+// completion for the idle write tag 7 in cycle 4, read out 80 cycles later. It runs from three
+// resets, and then four times after rounds of other unexpected messages whose records were
+// popped.
+task automatic test_protocol_order_pair();
+  mkc_tb_order_step_t pair[$];
+  pair.push_back(order_step(0, 0, 0, ORDER_HIGH_TAG));
+  pair.push_back(order_step(1, 1, 1, ORDER_WRITE_TAG));
+  if (!order_tags_fit()) return;
+  for (int round = 0; round < 3; round++) begin
+    if (round == 0) begin
+      wait_cycles(mkc_tb_range(3, 10));
+      release_request = 1;
+      while (!rst_n) @(posedge clk);
+    end else begin
+      assert_reset(mkc_tb_range(2, 8));
+      log_popped = 0;
+    end
+    order_pattern(pair, reset_release_cycle + 2, 1);
+  end
+  for (int round = 0; round < 4; round++) begin
+    for (int earlier = 0; earlier < 2 + 2 * round; earlier++) begin
+      mkc_tb_order_step_t steps[$];
+      int                 channels[$] = '{0, 1, 2};
+      int                 count = mkc_tb_range(1, 3);
+      channels.shuffle();
+      for (int index = 0; index < count; index++) begin
+        steps.push_back(order_step(channels[index], mkc_tb_percent(50), mkc_tb_range(0, 4)));
+      end
+      order_pattern(steps);
+    end
+    order_pattern(pair);
+  end
+  check_counters();
+  order_report("pair");
+endtask
+
+// Every ordered pair of receive channels, the same one included, 1 to 4 cycles apart and in one
+// cycle where the channels differ, with each message naming an idle tracker or a tag above
+// every tracker.
+task automatic test_protocol_order_pairs();
+  start_up();
+  if (!order_tags_fit()) return;
+  wait_cycles(20);
+  for (int first = 0; first < 3; first++) begin
+    for (int second = 0; second < 3; second++) begin
+      for (int gap = (first == second) ? 1 : 0; gap <= 4; gap++) begin
+        for (int kinds = 0; kinds < 4; kinds++) begin
+          mkc_tb_order_step_t steps[$];
+          steps.push_back(order_step(first, kinds[0], 0));
+          steps.push_back(order_step(second, kinds[1], gap));
+          order_pattern(steps);
+        end
+      end
+    end
+  end
+  check_counters();
+  order_report("pairs");
+endtask
+
+// One message on each receive channel, in every order of the channels and with 0 to 3 cycles
+// between neighbours.
+task automatic test_protocol_order_triples();
+  int orders[6][3] = '{'{0, 1, 2}, '{0, 2, 1}, '{1, 0, 2}, '{1, 2, 0}, '{2, 0, 1}, '{2, 1, 0}};
+  start_up();
+  if (!order_tags_fit()) return;
+  wait_cycles(20);
+  foreach (orders[order]) begin
+    for (int gaps = 0; gaps < 16; gaps++) begin
+      for (int kinds = 0; kinds < 8; kinds++) begin
+        mkc_tb_order_step_t steps[$];
+        steps.push_back(order_step(orders[order][0], kinds[0], 0));
+        steps.push_back(order_step(orders[order][1], kinds[1], gaps % 4));
+        steps.push_back(order_step(orders[order][2], kinds[2], gaps % 4 + gaps / 4));
+        order_pattern(steps);
+      end
+    end
+  end
+  check_counters();
+  order_report("triples");
+endtask
+
+// A busy tracker gets a message it cannot expect in its phase, whose record carries the
+// tracker's stream, tag and line, and a message for a tag above every tracker comes 0 to 3
+// cycles after it or before it. The tracker then finishes as if nothing had come.
+task automatic order_tracker_case(int round, mkc_tb_order_phase_e phase, int other_channel,
+                                  int gap, bit other_first);
+  int                   stream = round % NUM_STREAMS;
+  bit                   is_write = phase < ORDER_READ_GRANT;
+  longint               line = fresh_line();
+  mkc_tb_home_plan      plan = fabric_plan(line, is_write);
+  int                   channels[ORDER_PHASES] = '{1, 0, 2, 0, 1};
+  int                   channel = channels[phase];
+  mkc_tb_burst          burst;
+  mkc_tb_home_txn       txn = null;
+  mkc_tb_home_msg       messages[$];
+  mkc_tb_error_counts_t earlier;
+  longint               first_due;
+  longint               tracker_due;
+  int                   waited = 0;
+  string                what = $sformatf("round %0d, %s of stream %0d, high tag on the %s channel %0d cycles ",
+                                         round, phase.name(), stream, channel_name(other_channel),
+                                         gap);
+
+  if (other_first) what = {what, "before"};
+  else what = {what, "after"};
+
+  // the tracker in its phase
+  if (phase == ORDER_WRITE_COMPLETION_BEFORE_GRANT) plan.grant_hold = 1;
+  else plan.hold = 1;
+  burst = is_write ? traffic.make_full_write(stream, line, 1, 2, 0) :
+          traffic.make_full_read(stream, line, 1, 2, 0);
+  if (is_write) traffic.aw_queue.push_back(burst);
+  else traffic.ar_queue.push_back(burst);
+  while (txn == null && waited++ < 4000) begin
+    wait_cycles(1);
+    txn = home.txn_on_line(line, is_write);
+  end
+  if (txn == null) begin
+    mkc_tb_error($sformatf("%s: no request reached the home", what));
+    return;
+  end
+  if (is_write && phase != ORDER_WRITE_COMPLETION_BEFORE_GRANT) wait_data_in(line, what);
+  wait_cycles(mkc_tb_range(2, 8));
+
+  // the two messages
+  order_start(what, earlier);
+  first_due   = edge_count + 4;
+  tracker_due = first_due + (other_first ? gap : 0);
+  messages.push_back(home.inject_stray(channel_message(channel), txn.slice, txn.tag, FAB_OK,
+                                       tracker_due));
+  ref_model.expect_record(ERR_PROTOCOL, stream, 1, txn.tag, line, tracker_due, 1);
+  messages.push_back(order_stray(other_channel, 0, ORDER_HIGH_TAG,
+                                 first_due + (other_first ? 0 : gap)));
+  irq_pending.push_back(first_due);
+  order_check(messages, earlier, (stream == 0) ? 2 : 1, (stream == 0) ? 2 : 1, what);
+
+  // the tracker goes on
+  if (phase == ORDER_WRITE_COMPLETION_BEFORE_GRANT) begin
+    if (!home.release_grant(line, edge_count + 2))
+      mkc_tb_error($sformatf("%s: no grant held for line 0x%0h", what, line));
+  end else begin
+    release_held_line(line, FAB_OK, edge_count + 2, what);
+  end
+  wait_quiet();
+  if (is_write && !burst.ops[0].committed)
+    mkc_tb_error($sformatf("%s: the write did not commit", what));
+  if (!is_write && burst.ops[0].rerror)
+    mkc_tb_error($sformatf("%s: the read was answered SLVERR", what));
+endtask
+
+task automatic test_protocol_order_tracker();
+  int round = 0;
+  start_up();
+  if (!order_tags_fit()) return;
+  for (int phase = 0; phase < ORDER_PHASES; phase++) begin
+    for (int other_channel = 0; other_channel < 3; other_channel++) begin
+      for (int gap = 0; gap <= 3; gap++) begin
+        int channels[ORDER_PHASES] = '{1, 0, 2, 0, 1};
+        if (gap == 0 && other_channel == channels[phase]) continue;
+        for (int other_first = 0; other_first < 2; other_first++) begin
+          if (gap == 0 && other_first) continue;
+          order_tracker_case(round++, mkc_tb_order_phase_e'(phase), other_channel, gap,
+                             other_first);
+        end
+      end
+    end
+  end
+  check_counters();
+  order_report("tracker");
+endtask
