@@ -680,6 +680,7 @@ module tb_iocu
 
   `include "mkc_tb_lifetime.svh"
   `include "tb_iocu_tests.svh"
+  `include "tb_iocu_tests_log_order.svh"
 
   initial begin
     cfg = new();

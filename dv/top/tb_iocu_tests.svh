@@ -9,6 +9,7 @@ function automatic void configure_test();
   configure_ordering_test();
   configure_log_test();
   configure_protocol_order_test();
+  configure_log_order_test();
   case (cfg.test)
     "rand": begin
       cfg.w_early_percent = 10;
@@ -144,6 +145,14 @@ task automatic run_test();
     "protocol_order_pairs":   test_protocol_order_pairs();
     "protocol_order_triples": test_protocol_order_triples();
     "protocol_order_tracker": test_protocol_order_tracker();
+    "log_order_completions":  test_log_order_completions();
+    "log_order_read_flits":   test_log_order_read_flits();
+    "log_order_timeouts":     test_log_order_timeouts();
+    "log_order_stream_range": test_log_order_stream_range();
+    "log_order_mixed":        test_log_order_mixed();
+    "log_order_write_buffer": test_log_order_write_buffer();
+    "log_order_read_buffer":  test_log_order_read_buffer();
+    "log_order_dev_poison":   test_log_order_dev_poison();
     default: mkc_tb_error($sformatf("unknown test %s", cfg.test));
   endcase
 endtask
