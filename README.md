@@ -173,7 +173,7 @@ Each figure names the make target that measured it.
 | home message model, scenario 2 (one-way set, victim line blocked by the bridge) | no error, no deadlock | 337,843 states, no error, 17 s | `make model` |
 | home message model, scenario 3 (one-way set, read and write refusals at once) | no error, no deadlock | 454,917 states, no error, 28 s | `make model` |
 | home pipeline cycle model (one set of two ways, two trackers, eviction tracker) | no error, no deadlock | 930,940 states, no error, 59 s on two threads; each of its five pipeline rules needed | `make model`, `make -C model pipeline-rules` |
-| containment unit alone, default configuration, before placement | under 30,000 cells | 61,493 cells (was 123,054) | `make -C syn cut_synth CUT=containment_default` |
+| containment unit alone, default configuration, before placement | under 30,000 cells | 60,543 cells | `make -C syn cut_synth CUT=containment_default` |
 | fabric port alone, default configuration, before placement | under 35,000 cells | 33,347 cells (was 59,572) | `make -C syn cut_synth CUT=fabric_port_default` |
 | default design at 333 MHz, ASAP7, before placement | no negative slack | not re-run since the containment and fabric port rework; the last run, before them and five smaller fixes, had worst setup slack +0.492 ns (WC), hold -0.002 ns (BC, before clock tree and hold repair) and 519,312 cells | `make synth` |
 | layout of the ordering engine at 16 write and 24 read trackers and 4 streams (35,963 cells), 3,000 ps | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | setup +0.406 ns (WC) and +1.442 ns (BC), hold +0.063 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets | `make pnr` (cut `order_16x24x4`) |
@@ -200,10 +200,10 @@ Failing tests of the bridge:
 
 Missed targets and parts not run, bridge:
 
-- Containment is 61,493 cells against its budget of 30,000 after one redesign of its line
-  capture (from 123,054). The timeout deadlines of the 160 trackers take about 25,000 of
-  them, the log lookups 10,800 and the log FIFO 5,100. One protocol error port per fabric
-  receive channel added about 2,300.
+- Containment is 60,543 cells against its budget of 30,000 after one redesign of its line
+  capture (from 123,054). The timeout deadlines of the 160 trackers take about 24,800 of
+  them, the line lookups of the log 9,700, the stream lookups of the fabric port's records
+  2,700, the log FIFO 5,100 and the log order about 100.
 - `make synth` has not been run since the containment and fabric port rework and five
   smaller fixes. The last run met setup (+0.492 ns) and missed hold before clock tree and
   hold repair by 0.002 ns into the register-file macros.
@@ -243,10 +243,11 @@ Weaknesses of the bridge found by reasoning or by a probe:
   counted, but a burst on several channels loses more records at the holding registers than
   the shared queue did (three channels for two cycles log 4 of 6). Each lost record is counted
   in `LOG_OVERFLOW`, as the specification allows.
-- Records of one type from different sources (the write and read trackers and the three
-  receive channels) leave their holding registers in turn, so two of them held at once can
-  enter the log out of event order, which the specification does not allow. This was found by
-  reading the RTL, and no run checks it.
+- A read's fabric tag was once seen taken by a new read line op while the op that held it
+  still had both its R beats to return (small configuration, RREADY held low). *Mackerel-IOCU
+  interface*, section "Tags", says a read's tag belongs to its op until its last R beat. The
+  data returned was right. This showed in a draft of a log order test, and no committed run
+  checks it.
 - Row m035 of the bridge's mutant table was added by hand from a probe of the untagged read count, not drawn; the other rows were drawn by `dv/mutants/draw.sh`.
 
 Home node (under construction):
