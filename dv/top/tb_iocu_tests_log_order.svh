@@ -136,7 +136,7 @@ endfunction
 
 // Pops the log once the events are in, matches each record to one event, and checks the
 // order within each type, COUNTER, LOG_OVERFLOW and INT_STATUS.
-task automatic order_check(string what, mkc_tb_order_event_t events[$],
+task automatic log_order_check(string what, mkc_tb_order_event_t events[$],
                            mkc_tb_order_counts_t start_counts);
   mkc_tb_order_counts_t end_counts;
   mkc_tb_log_record     records[$];
@@ -231,7 +231,7 @@ task automatic order_check(string what, mkc_tb_order_event_t events[$],
   clear_interrupts();
 endtask
 
-function automatic void order_report(string name);
+function automatic void log_order_report(string name);
   $display("RESULT %s rounds=%0d events=%0d pairs=%0d lost=%0d", name, order_rounds,
            order_events_seen, order_pairs_checked, order_records_lost);
   if (order_pairs_checked == 0) mkc_tb_error($sformatf("%s compared no two records", name));
@@ -315,7 +315,7 @@ task automatic order_completion_round(int round, int count, int gap, bit reverse
                  op.cmp_cycle, $sformatf("completion status %0d of write %0d, tag %0d",
                                          statuses[index], index, op.tag));
   end
-  order_check(what, events, start_counts);
+  log_order_check(what, events, start_counts);
   order_recover(streams, what);
 endtask
 
@@ -329,7 +329,7 @@ task automatic test_log_order_completions();
       end
     end
   end
-  order_report("log_order_completions");
+  log_order_report("log_order_completions");
   check_counters();
 endtask
 
@@ -408,7 +408,7 @@ task automatic order_read_round(int round, int count, int gap, bit reverse);
     order_expect(events, kinds[index], bursts[index].stream, 1, txns[index].tag, lines[index],
                  last, last, $sformatf("%s, tag %0d", causes[index], txns[index].tag));
   end
-  order_check(what, events, start_counts);
+  log_order_check(what, events, start_counts);
 endtask
 
 task automatic test_log_order_read_flits();
@@ -421,7 +421,7 @@ task automatic test_log_order_read_flits();
       end
     end
   end
-  order_report("log_order_read_flits");
+  log_order_report("log_order_read_flits");
   check_counters();
 endtask
 
@@ -510,7 +510,7 @@ task automatic order_timeout_round(int round, bit is_write, bit reverse, int gap
     if (is_write && !op.aborted) mkc_tb_error($sformatf("%s: write %0d did not abort", what, index));
     if (!is_write && !op.rerror) mkc_tb_error($sformatf("%s: read %0d was not SLVERR", what, index));
   end
-  order_check(what, events, start_counts);
+  log_order_check(what, events, start_counts);
   order_recover(streams, what);
 endtask
 
@@ -523,7 +523,7 @@ task automatic test_log_order_timeouts();
       order_timeout_round(round++, is_write, reverse, mkc_tb_range(1, 4));
     end
   end
-  order_report("log_order_timeouts");
+  log_order_report("log_order_timeouts");
   check_counters();
 endtask
 
@@ -560,7 +560,7 @@ task automatic order_range_round(int round, int count, int gap, bit read_first);
                  "%s %0d, stream %0d", bursts[index].is_write ? "AW" : "AR", index,
                  bursts[index].stream));
   end
-  order_check(what, events, start_counts);
+  log_order_check(what, events, start_counts);
 endtask
 
 task automatic test_log_order_stream_range();
@@ -582,7 +582,7 @@ task automatic test_log_order_stream_range();
   for (int read_first = 0; read_first < 2; read_first++) begin
     order_range_round(round++, 2, 0, read_first);
   end
-  order_report("log_order_stream_range");
+  log_order_report("log_order_stream_range");
   check_counters();
 endtask
 
@@ -658,7 +658,7 @@ task automatic order_mixed_round(int round, int gap, bit untagged_first);
                  ranges[index].addr_cycle, ranges[index].addr_cycle, $sformatf(
                  "%s, stream %0d", ranges[index].is_write ? "AW" : "AR", ranges[index].stream));
   end
-  order_check(what, events, start_counts);
+  log_order_check(what, events, start_counts);
 endtask
 
 task automatic test_log_order_mixed();
@@ -675,7 +675,7 @@ task automatic test_log_order_mixed();
       end
     end
   end
-  order_report("log_order_mixed");
+  log_order_report("log_order_mixed");
   check_counters();
 endtask
 
@@ -771,7 +771,7 @@ task automatic order_wbuf_round(int round, int count, int gap, bit reverse);
     end
     order_expect(events, kinds[index], op.stream, 1, op.tag, op.line_addr, flit, last, cause);
   end
-  order_check(what, events, start_counts);
+  log_order_check(what, events, start_counts);
   foreach (kinds[index]) begin
     if (kinds[index] == ERR_WBUF_DED) order_add_stream(failing, bursts[index].stream);
   end
@@ -788,7 +788,7 @@ task automatic test_log_order_write_buffer();
       end
     end
   end
-  order_report("log_order_write_buffer");
+  log_order_report("log_order_write_buffer");
   check_counters();
 endtask
 
@@ -873,7 +873,7 @@ task automatic order_rbuf_round(int round, int count, int gap);
                            (kinds[index] == ERR_RBUF_DED) ? "double-bit" : "single-bit",
                            rows[index], index, op.tag));
   end
-  order_check(what, events, start_counts);
+  log_order_check(what, events, start_counts);
 endtask
 
 task automatic test_log_order_read_buffer();
@@ -886,7 +886,7 @@ task automatic test_log_order_read_buffer();
       end
     end
   end
-  order_report("log_order_read_buffer");
+  log_order_report("log_order_read_buffer");
   check_counters();
 endtask
 `else
@@ -968,7 +968,7 @@ task automatic order_poison_round(int round, int count, int gap, bit two_bursts)
                  op.wdone_cycle, $sformatf("poison in row %0d of line op %0d, tag %0d",
                                            poison_rows[index], positions[index], op.tag));
   end
-  order_check(what, events, start_counts);
+  log_order_check(what, events, start_counts);
 endtask
 
 // Consecutive lines no other traffic touches
@@ -988,6 +988,6 @@ task automatic test_log_order_dev_poison();
       end
     end
   end
-  order_report("log_order_dev_poison");
+  log_order_report("log_order_dev_poison");
   check_counters();
 endtask
