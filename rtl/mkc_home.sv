@@ -153,6 +153,7 @@ module mkc_home
   logic [NUM_PORTS-1:0]     in_eg_credit_grant_q;
   mkc_hn_err_event_t        in_rg_err [IN_ERR_PORTS];
   logic [IN_CHANNELS-1:0]   in_rg_unexpected_q;
+  logic [NUM_PORTS-1:0]     in_rg_poisoned_q;
 
   // PIPELINE SIGNALS
   logic                     pl_in_ready_q;
@@ -287,7 +288,8 @@ module mkc_home
     .in_eg_credit_grant_q     (in_eg_credit_grant_q),
     .eg_in_credit_grant_taken (eg_in_credit_grant_taken),
     .in_rg_err                (in_rg_err),
-    .in_rg_unexpected_q       (in_rg_unexpected_q)
+    .in_rg_unexpected_q       (in_rg_unexpected_q),
+    .in_rg_poisoned_q         (in_rg_poisoned_q)
   );
 
   // REQUEST PIPELINE
@@ -557,6 +559,7 @@ module mkc_home
     .rg_tk_req_timeout   (rg_tk_req_timeout),
     .in_rg_err           (in_rg_err),
     .in_rg_unexpected_q  (in_rg_unexpected_q),
+    .in_rg_poisoned_q    (in_rg_poisoned_q),
     .pl_rg_err           (pl_rg_err),
     .tk_rg_err           (tk_rg_err),
     .sn_rg_err           (sn_rg_err),

@@ -7,6 +7,7 @@ module mkc_hn_ingress_checker
   parameter int unsigned HOME_TRACKERS     = 64,
   parameter int unsigned IO_WRITE_TRACKERS = 64,
   localparam int unsigned NUM_PORTS        = NUM_CPU_PORTS + 1,
+  localparam int unsigned LANES            = NUM_CPU_PORTS + 2,
   localparam int unsigned ERR_SOURCES      = 3 * NUM_CPU_PORTS + 4
 ) (
   input logic                     clk,
@@ -31,7 +32,24 @@ module mkc_hn_ingress_checker
   input mkc_hn_dbuf_write_t       in_dt_write,
   input logic                     dt_in_write_ready,
   input mkc_hn_err_event_t        in_rg_err [IN_ERR_PORTS],
-  input logic [ERR_SOURCES-1:0]   in_rg_unexpected_q
+  input logic [ERR_SOURCES-1:0]   in_rg_unexpected_q,
+  input logic [NUM_PORTS-1:0]     in_rg_poisoned_q,
+
+  // VERDICTS AND HEAD DROPS
+  input logic [LANES-1:0]         lane_valid,
+  input logic [NUM_PORTS-1:0]     response_valid,
+  input logic [NUM_PORTS-1:0]     data_valid,
+  input logic [LANES-1:0]         lane_flush,
+  input logic [LANES-1:0]         lane_dropped,      // verdict: drop the request
+  input logic [LANES-1:0]         lane_skip,         // head: a dropped request leaves
+  input logic [NUM_PORTS-1:0]     response_dropped,  // verdict: a bad acknowledge
+  input logic [NUM_CPU_PORTS-1:0] response_passed,   // verdict: a snoop response goes on
+  input logic [NUM_PORTS-1:0]     response_marked,
+  input logic [NUM_PORTS-1:0]     response_skip,
+  input logic [NUM_PORTS-1:0]     data_bad,
+  input logic [NUM_PORTS-1:0]     data_dropped,      // verdict: snoop data counted as none
+  input logic [NUM_PORTS-1:0]     data_marked,
+  input logic [NUM_PORTS-1:0]     data_skip
 );
 
   localparam int unsigned IO = NUM_CPU_PORTS;
@@ -139,6 +157,118 @@ module mkc_hn_ingress_checker
   assert property (@(posedge clk) disable iff (!rst_n)
                    in_rg_err[0].valid |-> in_rg_err[0].kind == ERR_PROTOCOL);
 
+  a_poison_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_rg_err[1].valid == (in_rg_poisoned_q != '0));
+
+  a_poison_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   in_rg_err[1].valid |-> in_rg_err[1].kind == EVT_DATA_POISON);
+
+  // EVENT DELAY
+  // Every message is judged a fixed number of cycles after it is at the port and reported in
+  // the next cycle, whatever waits ahead of it: a request or a response after one cycle, a
+  // bridge data flit after one, a CPU data flit after SNOOP_SETTLE.
+  localparam int unsigned REPORT_DELAY = 2;
+  localparam int unsigned CPU_DATA_REPORT_DELAY = mkc_hn_ingress_pkg::SNOOP_SETTLE + 1;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_delay
+    a_lane_report_delay :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     in_rg_unexpected_q[l] |-> $past(lane_valid[l], REPORT_DELAY));
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_delay
+    localparam int unsigned DATA_DELAY = (p == IO) ? REPORT_DELAY : CPU_DATA_REPORT_DELAY;
+
+    a_response_report_delay :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     in_rg_unexpected_q[LANES+p] |-> $past(response_valid[p], REPORT_DELAY));
+
+    a_data_report_delay :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     in_rg_unexpected_q[LANES+NUM_PORTS+p] |-> $past(data_valid[p], DATA_DELAY));
+
+    a_poison_report_delay :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     in_rg_poisoned_q[p] |-> $past(data_valid[p], DATA_DELAY));
+  end
+
+  // HEAD DROPS
+  // A head drops only a message whose verdict dropped it, so the drops a queue still owes
+  // never go negative and never exceed its depth.
+  localparam int unsigned OWED_W = 5;
+  localparam int unsigned LANE_DEPTH = RX_REQ_CREDITS + mkc_hn_ingress_pkg::RESEND_SLOTS;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_owed
+    logic [OWED_W-1:0] owed_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        owed_q <= '0;
+      end else if (lane_flush[l]) begin
+        owed_q <= '0;
+      end else begin
+        owed_q <= owed_q + OWED_W'(lane_dropped[l]) - OWED_W'(lane_skip[l]);
+      end
+    end
+
+    a_lane_drop_owed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !lane_flush[l] && lane_skip[l] |-> owed_q != '0 || lane_dropped[l]);
+
+    a_lane_drops_fit :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(owed_q) <= LANE_DEPTH);
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_owed
+    logic [OWED_W-1:0] response_owed_q;
+    logic [OWED_W-1:0] data_owed_q;
+    logic              response_judged;
+    logic              response_left;
+    logic              data_judged;
+    logic              data_left;
+    logic              data_flush;
+
+    if (p == IO) begin : g_io
+      assign response_judged = response_dropped[p];
+    end else begin : g_cpu
+      assign response_judged = response_dropped[p] | response_passed[p];
+    end
+    assign response_left   = response_marked[p] & response_skip[p];
+    assign data_judged     = data_bad[p] | data_dropped[p];
+    assign data_left       = data_marked[p] & data_skip[p];
+    assign data_flush      = (p == IO) ? !link_up : 1'b0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        response_owed_q <= '0;
+        data_owed_q     <= '0;
+      end else begin
+        response_owed_q <= response_owed_q + OWED_W'(response_judged) - OWED_W'(response_left);
+        if (data_flush) begin
+          data_owed_q <= '0;
+        end else begin
+          data_owed_q <= data_owed_q + OWED_W'(data_judged) - OWED_W'(data_left);
+        end
+      end
+    end
+
+    a_response_drop_owed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     response_left |-> response_owed_q != '0 || response_judged);
+
+    a_response_drops_fit :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(response_owed_q) <= RX_RSP_CREDITS);
+
+    a_data_drop_owed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     !data_flush && data_left |-> data_owed_q != '0 || data_judged);
+
+    a_data_drops_fit :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(data_owed_q) <= RX_DAT_CREDITS);
+  end
+
   // RETRIES AND GRANTS
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     // The link reset clears the I/O port's retry and grant, so only CPU ports hold.
@@ -197,5 +327,20 @@ bind mkc_hn_ingress mkc_hn_ingress_checker #(
   .in_dt_write              (in_dt_write),
   .dt_in_write_ready        (dt_in_write_ready),
   .in_rg_err                (in_rg_err),
-  .in_rg_unexpected_q       (in_rg_unexpected_q)
+  .in_rg_unexpected_q       (in_rg_unexpected_q),
+  .in_rg_poisoned_q         (in_rg_poisoned_q),
+  .lane_valid               (lane_valid),
+  .response_valid           (response_valid),
+  .data_valid               (data_valid),
+  .lane_flush               (u_request.flush),
+  .lane_dropped             (u_request.check_bad),
+  .lane_skip                (u_request.is_skip),
+  .response_dropped         (u_response.ack_bad),
+  .response_passed          (u_response.snoop_passed),
+  .response_marked          (u_response.head_marked),
+  .response_skip            (u_response.head_skip),
+  .data_bad                 (u_data.bad),
+  .data_dropped             (u_data.drop),
+  .data_marked              (u_data.head_marked),
+  .data_skip                (u_data.head_skip)
 );

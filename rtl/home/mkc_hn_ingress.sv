@@ -88,7 +88,8 @@ module mkc_hn_ingress
 
   // ERRORS
   output mkc_hn_err_event_t        in_rg_err [IN_ERR_PORTS],
-  output logic [ERR_SOURCES-1:0]   in_rg_unexpected_q      // channels behind in_rg_err[0]
+  output logic [ERR_SOURCES-1:0]   in_rg_unexpected_q,     // channels behind in_rg_err[0]
+  output logic [NUM_PORTS-1:0]     in_rg_poisoned_q        // ports behind in_rg_err[1]
 );
 
   localparam int unsigned IO = NUM_CPU_PORTS;
@@ -336,7 +337,6 @@ module mkc_hn_ingress
   logic [FLAT_W-1:0]    data_index [NUM_PORTS];
   logic [LANES-1:0]     lane_error_request;
   mkc_hn_err_event_t    lane_error_record [LANES];
-  logic [LANES-1:0]     lane_error_grant;
 
   mkc_hn_ingress_request #(
     .NUM_CPU_PORTS     (NUM_CPU_PORTS),
@@ -367,14 +367,12 @@ module mkc_hn_ingress
     .in_eg_credit_grant_q     (in_eg_credit_grant_q),
     .eg_in_credit_grant_taken (eg_in_credit_grant_taken),
     .error_request            (lane_error_request),
-    .error_record             (lane_error_record),
-    .error_grant              (lane_error_grant)
+    .error_record             (lane_error_record)
   );
 
   // RESPONSES
   logic [NUM_PORTS-1:0] response_error_request;
   mkc_hn_err_event_t    response_error_record [NUM_PORTS];
-  logic [NUM_PORTS-1:0] response_error_grant;
 
   mkc_hn_ingress_response #(
     .NUM_CPU_PORTS     (NUM_CPU_PORTS),
@@ -395,16 +393,15 @@ module mkc_hn_ingress
     .ack_io_q       (ack_io_q),
     .in_sn_response (in_sn_response),
     .error_request  (response_error_request),
-    .error_record   (response_error_record),
-    .error_grant    (response_error_grant)
+    .error_record   (response_error_record)
   );
 
   // DATA
   logic [NUM_PORTS-1:0] data_flush;
   logic [NUM_PORTS-1:0] data_error_request;
   mkc_hn_err_event_t    data_error_record [NUM_PORTS];
-  logic [NUM_PORTS-1:0] data_error_grant;
-  mkc_hn_err_event_t    poison_event_q;
+  logic [NUM_PORTS-1:0] poison_request;
+  mkc_hn_err_event_t    poison_record [NUM_PORTS];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_data_flush
     assign data_flush[p] = (p == IO) ? ~link_up : 1'b0;
@@ -426,7 +423,6 @@ module mkc_hn_ingress
     .rx_poison          (data_poison),
     .consume            (data_consume),
     .flush              (data_flush),
-    .response_empty     (response_empty),
     .lookup_tag         (data_tag),
     .lookup_index       (data_index),
     .status             (status),
@@ -439,21 +435,24 @@ module mkc_hn_ingress
     .in_dt_write_mask   (in_dt_write_mask),
     .in_dt_write_poison (in_dt_write_poison),
     .dt_in_write_ready  (dt_in_write_ready),
-    .poison_event_q     (poison_event_q),
+    .poison_request     (poison_request),
+    .poison_record      (poison_record),
     .error_request      (data_error_request),
-    .error_record       (data_error_record),
-    .error_grant        (data_error_grant)
+    .error_record       (data_error_record)
   );
 
   // ERRORS
-  // Every unexpected message leaves its queue in the cycle it is found, so its status bit is
-  // set in time. Only the record of the first channel goes on, the registers count the rest
-  // as lost at the holding register.
+  // Every message is judged a fixed number of cycles after it is at the port, and its event
+  // goes out in the next cycle. Only the record of the first channel goes on, the registers
+  // count the rest as lost at the holding register. Poisoned lines are sent the same way.
   logic [ERR_SOURCES-1:0] error_request;
   mkc_hn_err_event_t      error_record [ERR_SOURCES];
   mkc_hn_err_event_t      error_first;
   mkc_hn_err_event_t      error_q;
   logic [ERR_SOURCES-1:0] unexpected_q;
+  mkc_hn_err_event_t      poison_first;
+  mkc_hn_err_event_t      poison_q;
+  logic [NUM_PORTS-1:0]   poisoned_q;
 
   assign error_request = {data_error_request, response_error_request, lane_error_request};
 
@@ -473,25 +472,33 @@ module mkc_hn_ingress
         error_first = error_record[s];
       end
     end
+    poison_first = '0;
+    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+      if (poison_request[p]) begin
+        poison_first = poison_record[p];
+      end
+    end
   end
-
-  assign lane_error_grant     = lane_error_request;
-  assign response_error_grant = response_error_request;
-  assign data_error_grant     = data_error_request;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       error_q      <= '0;
       unexpected_q <= '0;
+      poison_q     <= '0;
+      poisoned_q   <= '0;
     end else begin
-      error_q       <= error_first;
-      error_q.valid <= |error_request;
-      unexpected_q  <= error_request;
+      error_q        <= error_first;
+      error_q.valid  <= |error_request;
+      unexpected_q   <= error_request;
+      poison_q       <= poison_first;
+      poison_q.valid <= |poison_request;
+      poisoned_q     <= poison_request;
     end
   end
 
-  assign in_rg_err[0] = error_q;
-  assign in_rg_err[1] = poison_event_q;
+  assign in_rg_err[0]       = error_q;
+  assign in_rg_err[1]       = poison_q;
   assign in_rg_unexpected_q = unexpected_q;
+  assign in_rg_poisoned_q   = poisoned_q;
 
 endmodule

@@ -26,7 +26,6 @@ module mkc_hn_ingress_data
   input  logic [POISON_W-1:0]   rx_poison [NUM_PORTS],
   output logic [NUM_PORTS-1:0]  consume,
   input  logic [NUM_PORTS-1:0]  flush,
-  input  logic [NUM_PORTS-1:0]  response_empty,  // no snoop response still on its way
 
   // TAG LOOKUP AND STATUS
   output mkc_tag_t              lookup_tag [NUM_PORTS],
@@ -47,161 +46,267 @@ module mkc_hn_ingress_data
   input  logic                  dt_in_write_ready,
 
   // ERRORS
-  output mkc_hn_err_event_t     poison_event_q,
+  output logic [NUM_PORTS-1:0]  poison_request,
+  output mkc_hn_err_event_t     poison_record [NUM_PORTS],
   output logic [NUM_PORTS-1:0]  error_request,
-  output mkc_hn_err_event_t     error_record [NUM_PORTS],
-  input  logic [NUM_PORTS-1:0]  error_grant
+  output mkc_hn_err_event_t     error_record [NUM_PORTS]
 );
 
   localparam int unsigned IO = NUM_CPU_PORTS;
   localparam int unsigned PORT_SEL_W = $clog2(NUM_PORTS);
   localparam int unsigned HEADER_W = $bits(mkc_hn_in_data_t);
-  localparam int unsigned WIDTH = HEADER_W + DATA_WIDTH + STRB_W + POISON_W;
+  localparam int unsigned WIDTH = HEADER_W + FLAT_W + DATA_WIDTH + STRB_W + POISON_W;
   localparam bit TWO_BEATS = (DATA_WIDTH < LINE_BITS);
-  localparam int unsigned SETTLE_W = $clog2(SNOOP_SETTLE + 1);
 
   function automatic mkc_hn_port_t number_of(int unsigned port);
     return (port == IO) ? IO_PORT : mkc_hn_port_t'(port);
   endfunction
 
+  // a flit on its way to its verdict
+  typedef struct packed {
+    logic              valid;
+    mkc_hn_in_data_t   header;
+    logic [FLAT_W-1:0] index;
+    logic              poisoned;
+  } arrival_t;
+
   // QUEUES
-  logic [NUM_PORTS-1:0] head_valid_q;
+  // The tracker of a WriteBack or bridge write tag is looked up at the port and rides with
+  // the flit.
+  logic [NUM_PORTS-1:0] unused_head_valid;
   logic [WIDTH-1:0]     head_raw_q [NUM_PORTS];
-  logic [NUM_PORTS-1:0] head_load;
-  logic [WIDTH-1:0]     next_raw [NUM_PORTS];
+  logic [NUM_PORTS-1:0] unused_head_load;
+  logic [WIDTH-1:0]     unused_next_raw [NUM_PORTS];
   logic [NUM_PORTS-1:0] unused_overflow;
   logic [NUM_PORTS-1:0] take;
   mkc_hn_in_data_t      head [NUM_PORTS];
+  logic [FLAT_W-1:0]    head_index [NUM_PORTS];
   logic [DATA_WIDTH-1:0] head_data [NUM_PORTS];
   logic [STRB_W-1:0]    head_mask [NUM_PORTS];
   logic [POISON_W-1:0]  head_poison [NUM_PORTS];
-  logic [FLAT_W-1:0]    index_q [NUM_PORTS];
+  logic [NUM_PORTS-1:0] head_marked;
+  logic [NUM_PORTS-1:0] head_skip;        // dropped at its verdict
+  logic [NUM_PORTS-1:0] verdict_valid;
+  logic [NUM_PORTS-1:0] verdict_skip;
+  arrival_t             checked [NUM_PORTS];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_queue
-    mkc_hn_in_data_t next_header;
-    logic            unused_next_fields;
-
     mkc_hn_ingress_queue #(
-      .WIDTH (WIDTH),
-      .DEPTH (RX_DAT_CREDITS)
+      .WIDTH  (WIDTH),
+      .DEPTH  (RX_DAT_CREDITS),
+      .MARK_W (1)
     ) u_queue (
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (flush[p]),
       .in_valid     (rx_valid[p]),
-      .in_data      ({rx[p], rx_data[p], rx_mask[p], rx_poison[p]}),
+      .in_data      ({rx[p], lookup_index[p], rx_data[p], rx_mask[p], rx_poison[p]}),
       .take         (take[p]),
-      .head_valid_q (head_valid_q[p]),
+      .head_valid_q (unused_head_valid[p]),
       .head_q       (head_raw_q[p]),
-      .head_load    (head_load[p]),
-      .next_data    (next_raw[p]),
-      .overflow     (unused_overflow[p])
+      .head_load    (unused_head_load[p]),
+      .next_data    (unused_next_raw[p]),
+      .overflow     (unused_overflow[p]),
+      .mark_valid   (verdict_valid[p]),
+      .mark         (verdict_skip[p]),
+      .head_marked  (head_marked[p]),
+      .head_mark    (head_skip[p])
     );
 
-    assign {head[p], head_data[p], head_mask[p], head_poison[p]} = head_raw_q[p];
-    assign next_header   = mkc_hn_in_data_t'(next_raw[p][WIDTH-1-:HEADER_W]);
-    assign lookup_tag[p] = next_header.id[TAG_W-1:0];
-    assign unused_next_fields = ^{next_header.snoop, next_header.id[TAG_W], next_header.beat,
-                                  next_header.last};
+    assign {head[p], head_index[p], head_data[p], head_mask[p], head_poison[p]} = head_raw_q[p];
+    assign lookup_tag[p] = rx[p].id[TAG_W-1:0];
     assign consume[p]    = take[p];
+
+    // ARRIVAL STAGES
+    // CPU flits wait SNOOP_SETTLE cycles, so that a snoop response at the port no later than
+    // its data has set the expectation. Bridge flits are judged in the next cycle.
+    localparam int unsigned STAGES = (p == IO) ? 1 : SNOOP_SETTLE;
+
+    arrival_t stage_q[STAGES];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        index_q[p] <= '0;
-      end else if (head_load[p]) begin
-        index_q[p] <= lookup_index[p];
+        for (int unsigned s = 0; s < STAGES; s++) begin
+          stage_q[s] <= '0;
+        end
+      end else begin
+        stage_q[0].valid    <= rx_valid[p] & ~flush[p];
+        stage_q[0].header   <= rx[p];
+        stage_q[0].index    <= lookup_index[p];
+        stage_q[0].poisoned <= |rx_poison[p];
+        for (int unsigned s = 1; s < STAGES; s++) begin
+          stage_q[s]       <= stage_q[s-1];
+          stage_q[s].valid <= stage_q[s-1].valid & ~flush[p];
+        end
+      end
+    end
+
+    always_comb begin
+      checked[p]       = stage_q[STAGES-1];
+      checked[p].valid = stage_q[STAGES-1].valid & ~flush[p];
+    end
+  end
+
+  // VERDICTS
+  // Each flit is judged against the state of its verdict cycle and the lines ahead of it,
+  // and its event is raised then. The head only writes or drops it.
+  logic [NUM_PORTS-1:0]    second_q;        // beat 0 judged, beat 1 of the same line is next
+  mkc_hn_in_data_t         second_header_q [NUM_PORTS];
+  logic [NUM_PORTS-1:0]    line_poison_q;
+  logic [NUM_TRACKERS-1:0] line_in_q;       // a judged CPU line not yet seen in the flags
+  logic [NUM_TRACKERS-1:0] io_line_in_q;    // the same for bridge lines, flushed with the port
+  logic [NUM_PORTS-1:0]    done_valid_q;    // last flit written last cycle
+  logic [FLAT_W-1:0]       done_flat_q [NUM_PORTS];
+  logic [NUM_PORTS-1:0]    good;
+  logic [NUM_PORTS-1:0]    drop;            // snoop data of a response that counts as without data
+  logic [NUM_PORTS-1:0]    bad;
+  logic [FLAT_W-1:0]       check_flat [NUM_PORTS];
+  mkc_hn_tracker_t         check_named [NUM_PORTS];
+  logic [NUM_PORTS-1:0]    check_known;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check
+    mkc_hn_in_data_t   header;
+    mkc_hn_port_t      port;
+    mkc_hn_in_status_t hit;
+    logic              sequence_ok;
+    logic              owned;
+    logic              wanted;
+    logic              unused_flags;
+
+    assign header         = checked[p].header;
+    assign port           = number_of(p);
+    assign check_named[p] = mkc_hn_tracker_t'(header.id);
+
+    always_comb begin
+      if (header.snoop) begin
+        check_known[p] = mkc_hn_in_known(header.id, HOME_TRACKERS, IO_WRITE_TRACKERS,
+                                         EVICT_TRACKERS);
+        check_flat[p]  = check_known[p] ?
+                         FLAT_W'(mkc_hn_flat(check_named[p], HOME_TRACKERS, IO_WRITE_TRACKERS)) :
+                         '0;
+      end else begin
+        check_known[p] = ~header.id[TAG_W];
+        check_flat[p]  = checked[p].index;
+      end
+    end
+
+    assign hit = status[check_flat[p]];
+    assign unused_flags = hit.answered ^ hit.ack_expected;
+
+    always_comb begin
+      if (second_q[p]) begin
+        sequence_ok = header.beat & header.last & (header.snoop == second_header_q[p].snoop) &
+                      (header.id == second_header_q[p].id);
+      end else begin
+        sequence_ok = ~header.beat & (header.last == ~TWO_BEATS);
+      end
+    end
+
+    assign owned = hit.allocated & hit.settled & (hit.port == port) &
+                   (hit.tag == header.id[TAG_W-1:0]);
+
+    if (p == IO) begin : g_io
+      assign wanted  = ~header.snoop & owned & hit.data_expected;
+      assign drop[p] = 1'b0;
+    end else begin : g_cpu
+      assign drop[p] = checked[p].valid & header.snoop & check_known[p] &
+                       sn_in_drop_q[check_flat[p]][p];
+      assign wanted = header.snoop ?
+                      (sn_in_expect_q[check_flat[p]].valid &
+                       (sn_in_expect_q[check_flat[p]].port == number_of(
+          p
+      ))) : (owned & hit.data_expected);
+    end
+
+    // A line already judged whole leaves its flags set until it is written, so a flit for
+    // the same tracker behind it is beyond the line.
+    assign good[p] = checked[p].valid & ~drop[p] & sequence_ok & check_known[p] & wanted &
+                     ~((p == IO) ? io_line_in_q[check_flat[p]] : line_in_q[check_flat[p]]);
+    assign bad[p]  = checked[p].valid & ~drop[p] & ~good[p];
+
+    assign verdict_valid[p] = checked[p].valid;
+    assign verdict_skip[p]  = ~good[p];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        second_q[p]        <= 1'b0;
+        second_header_q[p] <= '0;
+        line_poison_q[p]   <= 1'b0;
+      end else if (flush[p]) begin
+        second_q[p]      <= 1'b0;
+        line_poison_q[p] <= 1'b0;
+      end else if (good[p]) begin
+        second_q[p]        <= ~header.last;
+        second_header_q[p] <= header;
+        line_poison_q[p]   <= ~header.last & (line_poison_q[p] | checked[p].poisoned);
+      end else if (bad[p]) begin
+        second_q[p]      <= 1'b0;
+        line_poison_q[p] <= 1'b0;
       end
     end
   end
 
-  // FLIT CHECKS
-  // A line's flits come in order and unmixed, so each port tracks the one line it is on.
-  logic [NUM_PORTS-1:0] second_q;        // beat 0 taken, beat 1 of the same line is next
-  mkc_hn_in_data_t      second_header_q [NUM_PORTS];
-  logic [NUM_PORTS-1:0] line_poison_q;
-  logic [NUM_PORTS-1:0] done_valid_q;    // last flit written last cycle, flags still stale
-  logic [FLAT_W-1:0]    done_flat_q [NUM_PORTS];
-  logic [SETTLE_W-1:0]  settle_q [NUM_PORTS];
+  // LINES IN
+  // A line is judged before it is written, so its bit is never set and cleared at once.
+  for (genvar t = 0; t < NUM_TRACKERS; t++) begin : g_line_in
+    logic judged;
+    logic cleared;
+    logic io_judged;
+    logic io_cleared;
+
+    always_comb begin
+      judged  = 1'b0;
+      cleared = 1'b0;
+      for (int unsigned p = 0; p < NUM_CPU_PORTS; p++) begin
+        judged |= good[p] & checked[p].header.last & (check_flat[p] == FLAT_W'(t));
+        cleared |= done_valid_q[p] & (done_flat_q[p] == FLAT_W'(t));
+      end
+    end
+
+    assign io_judged  = good[IO] & checked[IO].header.last & (check_flat[IO] == FLAT_W'(t));
+    assign io_cleared = done_valid_q[IO] & (done_flat_q[IO] == FLAT_W'(t));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        line_in_q[t]    <= 1'b0;
+        io_line_in_q[t] <= 1'b0;
+      end else begin
+        if (judged || cleared) begin
+          line_in_q[t] <= judged;
+        end
+        if (flush[IO]) begin
+          io_line_in_q[t] <= 1'b0;
+        end else if (io_judged || io_cleared) begin
+          io_line_in_q[t] <= io_judged;
+        end
+      end
+    end
+  end
+
+  // HEAD TARGETS
   logic [NUM_PORTS-1:0] ready;
-  logic [NUM_PORTS-1:0] drop;            // snoop data of a response that counts as without data
-  logic [NUM_PORTS-1:0] bad;
   logic [FLAT_W-1:0]    target_flat [NUM_PORTS];
   mkc_hn_tracker_t      target_id [NUM_PORTS];
-  logic [NUM_PORTS-1:0] target_known;
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check
-    mkc_hn_in_status_t hit;
-    mkc_hn_tracker_t   named;
-    logic              sequence_ok;
-    logic              stale;
-    logic              owned;
-    logic              wanted;
-    logic              settled;
-    logic              unused_flags;
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_target
+    mkc_hn_tracker_t named;
 
     assign named = mkc_hn_tracker_t'(head[p].id);
 
     always_comb begin
       if (head[p].snoop) begin
-        target_known[p] = mkc_hn_in_known(head[p].id, HOME_TRACKERS, IO_WRITE_TRACKERS,
-                                          EVICT_TRACKERS);
-        target_flat[p]  = target_known[p] ?
-                          FLAT_W'(mkc_hn_flat(named, HOME_TRACKERS, IO_WRITE_TRACKERS)) : '0;
-        target_id[p]    = named;
+        target_flat[p] = mkc_hn_in_known(head[p].id, HOME_TRACKERS, IO_WRITE_TRACKERS,
+                                         EVICT_TRACKERS) ?
+                         FLAT_W'(mkc_hn_flat(named, HOME_TRACKERS, IO_WRITE_TRACKERS)) : '0;
+        target_id[p]   = named;
       end else begin
-        target_known[p] = ~head[p].id[TAG_W];
-        target_flat[p]  = index_q[p];
-        target_id[p]    = mkc_hn_in_identity(int'(index_q[p]), HOME_TRACKERS,
-                                             IO_WRITE_TRACKERS);
+        target_flat[p] = head_index[p];
+        target_id[p]   = mkc_hn_in_identity(int'(head_index[p]), HOME_TRACKERS,
+                                            IO_WRITE_TRACKERS);
       end
     end
 
-    assign hit = status[target_flat[p]];
-    assign unused_flags = hit.answered ^ hit.ack_expected;
-
-    always_comb begin
-      if (second_q[p]) begin
-        sequence_ok = head[p].beat & head[p].last & (head[p].snoop == second_header_q[p].snoop) &
-                      (head[p].id == second_header_q[p].id);
-      end else begin
-        sequence_ok = ~head[p].beat & (head[p].last == ~TWO_BEATS);
-      end
-    end
-
-    assign stale = done_valid_q[p] & (done_flat_q[p] == target_flat[p]);
-    assign owned = hit.allocated & hit.settled & (hit.port == number_of(p)) &
-                   (hit.tag == head[p].id[TAG_W-1:0]);
-
-    if (p == IO) begin : g_io
-      assign wanted  = ~head[p].snoop & owned & hit.data_expected;
-      assign drop[p] = 1'b0;
-    end else begin : g_cpu
-      assign drop[p] = head_valid_q[p] & ~flush[p] & head[p].snoop & target_known[p] &
-                       sn_in_drop_q[target_flat[p]][p];
-      assign wanted = head[p].snoop ?
-                      (sn_in_expect_q[target_flat[p]].valid &
-                       (sn_in_expect_q[target_flat[p]].port == number_of(
-          p
-      ))) : (owned & hit.data_expected);
-    end
-
-    // Snoop data may reach the head before its response has set the expectation.
-    assign settled  = ~head[p].snoop | ((settle_q[p] == SETTLE_W'(SNOOP_SETTLE)) &
-                                        response_empty[p]);
-    assign ready[p] = head_valid_q[p] & ~flush[p] & sequence_ok & target_known[p] & wanted &
-                      ~stale;
-    assign bad[p]   = head_valid_q[p] & ~flush[p] & ~ready[p] & ~drop[p] &
-                      (~head[p].snoop | settled);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        settle_q[p] <= '0;
-      end else if (take[p] || !head_valid_q[p] || flush[p]) begin
-        settle_q[p] <= '0;
-      end else if (settle_q[p] != SETTLE_W'(SNOOP_SETTLE)) begin
-        settle_q[p] <= settle_q[p] + 1'b1;
-      end
-    end
+    assign ready[p] = head_marked[p] & ~head_skip[p] & ~flush[p];
   end
 
   // WRITE PICK
@@ -262,34 +367,21 @@ module mkc_hn_ingress_data
     in_dt_write_poison = head_poison[pick_port];
   end
 
-  // LINE STATE
+  // HEAD TAKE
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_line
     logic here;
 
     assign here    = written & pick_grant[p];
-    assign take[p] = here | drop[p] | (error_request[p] & error_grant[p]);
+    assign take[p] = here | (head_marked[p] & head_skip[p]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        second_q[p]        <= 1'b0;
-        second_header_q[p] <= '0;
-        line_poison_q[p]   <= 1'b0;
-        done_valid_q[p]    <= 1'b0;
-        done_flat_q[p]     <= '0;
-      end else if (flush[p]) begin
-        second_q[p]      <= 1'b0;
-        line_poison_q[p] <= 1'b0;
-        done_valid_q[p]  <= 1'b0;
+        done_valid_q[p] <= 1'b0;
+        done_flat_q[p]  <= '0;
       end else begin
-        done_valid_q[p] <= here & head[p].last;
+        done_valid_q[p] <= here & head[p].last & ~flush[p];
         if (here) begin
-          second_q[p]        <= ~head[p].last;
-          second_header_q[p] <= head[p];
-          line_poison_q[p]   <= ~head[p].last & (line_poison_q[p] | (|head_poison[p]));
-          done_flat_q[p]     <= target_flat[p];
-        end else if (error_request[p] && error_grant[p]) begin
-          second_q[p]      <= 1'b0;
-          line_poison_q[p] <= 1'b0;
+          done_flat_q[p] <= target_flat[p];
         end
       end
     end
@@ -297,29 +389,28 @@ module mkc_hn_ingress_data
 
   // DROPPED SNOOP DATA
   for (genvar p = 0; p < NUM_CPU_PORTS; p++) begin : g_dropped
-    assign in_sn_dropped[p]    = drop[p] & head[p].last;
-    assign in_sn_dropped_id[p] = target_id[p];
+    assign in_sn_dropped[p]    = drop[p] & checked[p].header.last;
+    assign in_sn_dropped_id[p] = check_named[p];
   end
 
-  // POISON EVENTS
-  // At most one line ends per cycle, because one flit is written per cycle.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      poison_event_q <= '0;
-    end else begin
-      poison_event_q              <= '0;
-      poison_event_q.valid        <= written & head[pick_port].last &
-                                     (line_poison_q[pick_port] | (|head_poison[pick_port]));
-      poison_event_q.kind         <= EVT_DATA_POISON;
-      poison_event_q.from_tracker <= 1'b1;
-      poison_event_q.port         <= number_of(int'(pick_port));
-      poison_event_q.id_valid     <= 1'b1;
-      poison_event_q.id           <= target_id[pick_port];
-    end
-  end
-
-  // ERRORS
+  // EVENTS
+  // A poisoned line counts once, at the verdict of its last flit.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_error
+    assign poison_request[p] = good[p] & checked[p].header.last &
+                               (line_poison_q[p] | checked[p].poisoned);
+
+    always_comb begin
+      poison_record[p]              = '0;
+      poison_record[p].valid        = 1'b1;
+      poison_record[p].kind         = EVT_DATA_POISON;
+      poison_record[p].from_tracker = 1'b1;
+      poison_record[p].port         = number_of(p);
+      poison_record[p].id_valid     = 1'b1;
+      poison_record[p].id           = checked[p].header.snoop ? check_named[p] :
+                                      mkc_hn_in_identity(int'(checked[p].index), HOME_TRACKERS,
+                                                         IO_WRITE_TRACKERS);
+    end
+
     assign error_request[p] = bad[p];
 
     always_comb begin
@@ -327,10 +418,10 @@ module mkc_hn_ingress_data
       error_record[p].valid     = 1'b1;
       error_record[p].kind      = ERR_PROTOCOL;
       error_record[p].port      = number_of(p);
-      error_record[p].tag_valid = ~head[p].snoop;
-      error_record[p].tag       = head[p].id[TAG_W-1:0];
-      error_record[p].id_valid  = head[p].snoop & target_known[p];
-      error_record[p].id        = mkc_hn_tracker_t'(head[p].id);
+      error_record[p].tag_valid = ~checked[p].header.snoop;
+      error_record[p].tag       = checked[p].header.id[TAG_W-1:0];
+      error_record[p].id_valid  = checked[p].header.snoop & check_known[p];
+      error_record[p].id        = check_named[p];
     end
   end
 

@@ -2,21 +2,30 @@
 module mkc_hn_ingress_queue #(
   parameter int unsigned WIDTH = 64,
   parameter int unsigned DEPTH = 8,  // head register included
+  parameter int unsigned MARK_W = 1,
   localparam int unsigned RING = (DEPTH > 1) ? DEPTH - 1 : 1,
   localparam int unsigned PTR_W = (RING > 1) ? $clog2(RING) : 1,
-  localparam int unsigned LEVEL_W = $clog2(RING + 1)
+  localparam int unsigned LEVEL_W = $clog2(RING + 1),
+  localparam int unsigned MARK_PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+  localparam int unsigned MARK_LEVEL_W = $clog2(DEPTH + 1)
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  logic             flush,         // drop every entry, the input included
-  input  logic             in_valid,
-  input  logic [WIDTH-1:0] in_data,
-  input  logic             take,          // the head leaves this cycle
-  output logic             head_valid_q,
-  output logic [WIDTH-1:0] head_q,
-  output logic             head_load,     // the head register loads next_data this cycle
-  output logic [WIDTH-1:0] next_data,
-  output logic             overflow       // a message arrived with every entry full
+  input  logic              clk,
+  input  logic              rst_n,
+  input  logic              flush,         // drop every entry, the input included
+  input  logic              in_valid,
+  input  logic [WIDTH-1:0]  in_data,
+  input  logic              take,          // the head leaves this cycle
+  output logic              head_valid_q,
+  output logic [WIDTH-1:0]  head_q,
+  output logic              head_load,     // the head register loads next_data this cycle
+  output logic [WIDTH-1:0]  next_data,
+  output logic              overflow,      // a message arrived with every entry full
+
+  // VERDICTS
+  input  logic              mark_valid,    // verdict of the oldest entry that has none
+  input  logic [MARK_W-1:0] mark,
+  output logic              head_marked,   // the head has its verdict this cycle
+  output logic [MARK_W-1:0] head_mark
 );
 
   logic [WIDTH-1:0]   ring_q [RING];
@@ -85,6 +94,55 @@ module mkc_hn_ingress_queue #(
   always_ff @(posedge clk) begin
     if (push) begin
       ring_q[write_ptr_q] <= in_data;
+    end
+  end
+
+  // VERDICT RING
+  // Verdicts come in arrival order a fixed number of cycles after their messages, so the
+  // oldest one belongs to the head. A head without one takes the verdict given this cycle.
+  logic [MARK_W-1:0]       marks_q [DEPTH];
+  logic [MARK_PTR_W-1:0]   mark_read_ptr_q;
+  logic [MARK_PTR_W-1:0]   mark_write_ptr_q;
+  logic [MARK_LEVEL_W-1:0] mark_level_q;
+  logic                    marks_empty;
+  logic                    mark_push;
+  logic                    mark_pop;
+
+  function automatic logic [MARK_PTR_W-1:0] advance_mark(logic [MARK_PTR_W-1:0] ptr);
+    return (ptr == MARK_PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign marks_empty = (mark_level_q == '0);
+  assign head_marked = head_valid_q & (~marks_empty | mark_valid);
+  assign head_mark   = marks_empty ? mark : marks_q[mark_read_ptr_q];
+  assign mark_pop    = ~flush & take & ~marks_empty;
+  assign mark_push   = ~flush & mark_valid & ~(take & marks_empty);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_read_ptr_q  <= '0;
+      mark_write_ptr_q <= '0;
+      mark_level_q     <= '0;
+    end else if (flush) begin
+      mark_read_ptr_q  <= '0;
+      mark_write_ptr_q <= '0;
+      mark_level_q     <= '0;
+    end else begin
+      if (mark_push) begin
+        mark_write_ptr_q <= advance_mark(mark_write_ptr_q);
+      end
+      if (mark_pop) begin
+        mark_read_ptr_q <= advance_mark(mark_read_ptr_q);
+      end
+      if (mark_push != mark_pop) begin
+        mark_level_q <= mark_push ? mark_level_q + 1'b1 : mark_level_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mark_push) begin
+      marks_q[mark_write_ptr_q] <= mark;
     end
   end
 

@@ -48,8 +48,7 @@ module mkc_hn_ingress_request
 
   // ERRORS
   output logic [LANES-1:0]       error_request,
-  output mkc_hn_err_event_t      error_record [LANES],
-  input  logic [LANES-1:0]       error_grant
+  output mkc_hn_err_event_t      error_record [LANES]
 );
 
   localparam int unsigned IO = NUM_CPU_PORTS;
@@ -73,20 +72,37 @@ module mkc_hn_ingress_request
   endfunction
 
   // LANE QUEUES
-  logic [LANES-1:0]   head_valid_q;
+  // The verdict of a request carries the tracker its tag named then, which is still the one
+  // whose acknowledge the request may wait for at the head.
+  typedef struct packed {
+    logic              skip;          // dropped at its verdict
+    logic [FLAT_W-1:0] index;
+  } verdict_t;
+
+  typedef struct packed {
+    logic               valid;
+    mkc_hn_in_request_t request;
+  } arrival_t;
+
+  logic [LANES-1:0]   unused_head_valid;
   mkc_hn_in_request_t head_q [LANES];
   logic [LANES-1:0]   unused_head_load;
   mkc_hn_in_request_t unused_next_data [LANES];
   logic [LANES-1:0]   unused_overflow;
   logic [LANES-1:0]   take;
   logic [LANES-1:0]   flush;
+  logic [LANES-1:0]   head_marked;
+  verdict_t           head_verdict [LANES];
+  verdict_t           verdict [LANES];
+  arrival_t           arrival_q [LANES];
 
   for (genvar l = 0; l < LANES; l++) begin : g_queue
     assign flush[l] = (l >= NUM_CPU_PORTS) ? ~link_up : 1'b0;
 
     mkc_hn_ingress_queue #(
-      .WIDTH ($bits(mkc_hn_in_request_t)),
-      .DEPTH (RX_REQ_CREDITS + RESEND_SLOTS)
+      .WIDTH  ($bits(mkc_hn_in_request_t)),
+      .DEPTH  (RX_REQ_CREDITS + RESEND_SLOTS),
+      .MARK_W ($bits(verdict_t))
     ) u_queue (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -94,14 +110,28 @@ module mkc_hn_ingress_request
       .in_valid     (rx_valid[l]),
       .in_data      (rx[l]),
       .take         (take[l]),
-      .head_valid_q (head_valid_q[l]),
+      .head_valid_q (unused_head_valid[l]),
       .head_q       (head_q[l]),
       .head_load    (unused_head_load[l]),
       .next_data    (unused_next_data[l]),
-      .overflow     (unused_overflow[l])
+      .overflow     (unused_overflow[l]),
+      .mark_valid   (arrival_q[l].valid),
+      .mark         (verdict[l]),
+      .head_marked  (head_marked[l]),
+      .head_mark    (head_verdict[l])
     );
 
     assign consume[l] = take[l] & ~head_q[l].reserved;
+
+    // Every request is judged in the cycle after it is at the port.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        arrival_q[l] <= '0;
+      end else begin
+        arrival_q[l].valid   <= rx_valid[l] & ~flush[l];
+        arrival_q[l].request <= rx[l];
+      end
+    end
   end
 
   // TAG TABLES
@@ -121,8 +151,9 @@ module mkc_hn_ingress_request
   logic [FLAT_W-1:0]    lane_tag_index [LANES];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_table
-    assign table_read_tag[p][0] = head_q[p].tag;
-    assign table_read_tag[p][1] = (p == IO) ? head_q[IO_WRITE_LANE].tag : head_q[p].tag;
+    assign table_read_tag[p][0] = arrival_q[p].request.tag;
+    assign table_read_tag[p][1] = (p == IO) ? arrival_q[IO_WRITE_LANE].request.tag :
+                                              arrival_q[p].request.tag;
     assign table_read_tag[p][2] = response_tag[p];
     assign table_read_tag[p][3] = data_tag[p];
     assign response_index[p]    = table_read_index[p][2];
@@ -152,7 +183,7 @@ module mkc_hn_ingress_request
   for (genvar l = 0; l < LANES; l++) begin : g_lane_tag
     localparam int unsigned R = (l == IO_WRITE_LANE) ? 1 : 0;
 
-    assign lane_tag[l]         = head_q[l].tag;
+    assign lane_tag[l]         = arrival_q[l].request.tag;
     assign lane_tag_index[l]   = table_read_index[port_of(l)][R];
     assign lane_tag_refused[l] = table_read_refused[port_of(l)][R];
   end
@@ -229,13 +260,70 @@ module mkc_hn_ingress_request
     .drop_port       (1'b0)
   );
 
+  // VERDICTS
+  // A new request is dropped when its tag belongs to an unanswered or refused transaction of
+  // the port, or to a new request queued ahead of it, and a resend when every grant
+  // outstanding is already matched by a resend queued ahead of it.
+  localparam int unsigned RESEND_COUNT_W = $clog2(RX_REQ_CREDITS + RESEND_SLOTS + 1);
+  localparam int unsigned TAGS = 1 << TAG_W;
+
+  logic [TAGS-1:0]           tag_queued_q [NUM_PORTS];
+  logic [RESEND_COUNT_W-1:0] resends_queued_q [LANES];
+  logic [LANES-1:0]          check_bad;
+  logic [LANES-1:0]          check_new;      // a new request that is not dropped
+  logic [LANES-1:0]          check_resend;   // a resend that is not dropped
+
+  for (genvar l = 0; l < LANES; l++) begin : g_verdict
+    localparam int unsigned P = port_of(l);
+    localparam bit WRITE_LANE = (l == IO_WRITE_LANE);
+
+    mkc_hn_in_request_t request;
+    mkc_hn_in_status_t  hit;
+    logic               live;
+    logic               unanswered;
+    logic               in_use;
+    logic               crossed;
+    logic               resend_room;
+    logic               unused_flags;
+    logic               unused_fields;
+
+    assign request     = arrival_q[l].request;
+    assign unused_fields = ^{request.op, request.line_addr};
+    assign hit         = status[lane_tag_index[l]];
+    assign unused_flags = hit.data_expected ^ hit.ack_expected;
+    assign live        = hit.allocated & (hit.port == number_of(P)) & (hit.tag == lane_tag[l]);
+    assign unanswered  = live & ~(hit.settled & hit.answered);
+    assign resend_room = WRITE_LANE ?
+                         (int'(resends_queued_q[l]) < int'(write_granted_q[0])) :
+                         (int'(resends_queued_q[l]) < int'(home_granted_q[P]));
+
+    // The bridge lanes meet in one tag table. A read and a write on one tag in the same cycle
+    // keep the write.
+    if (l == NUM_CPU_PORTS) begin : g_read_lane
+      assign crossed = check_new[IO_WRITE_LANE] &
+                       (arrival_q[IO_WRITE_LANE].request.tag == request.tag);
+    end else begin : g_other_lane
+      assign crossed = 1'b0;
+    end
+
+    assign in_use = lane_tag_refused[l] | unanswered | tag_queued_q[P][request.tag] | crossed;
+
+    assign check_bad[l]    = arrival_q[l].valid &
+                             (request.bad | (request.reserved & ~resend_room) |
+                              (~request.reserved & in_use));
+    assign check_new[l]    = arrival_q[l].valid & ~request.bad & ~request.reserved & ~in_use;
+    assign check_resend[l] = arrival_q[l].valid & ~request.bad & request.reserved & resend_room;
+
+    assign verdict[l].skip  = check_bad[l];
+    assign verdict[l].index = lane_tag_index[l];
+  end
+
   // LANE CHECKS
-  // A new request on a tag whose transaction is unanswered is dropped, and one whose
-  // acknowledge is outstanding waits at the head of its lane.
-  logic [LANES-1:0] is_error;
+  // A request whose tag's acknowledge is outstanding waits at the head of its lane.
   logic [LANES-1:0] is_resend;
   logic [LANES-1:0] is_accept;
   logic [LANES-1:0] is_refuse;
+  logic [LANES-1:0] is_skip;
   logic [LANES-1:0] slot_want;
   logic [LANES-1:0] retry_want;
   logic             slot_free;
@@ -253,29 +341,23 @@ module mkc_hn_ingress_request
     localparam bit WRITE_LANE = (l == IO_WRITE_LANE);
 
     mkc_hn_in_status_t hit;
+    logic              head_ok;
     logic              live;
-    logic              unanswered;
     logic              ack_wait;
-    logic              granted_any;
     logic              accept_ok;
-    logic              unused_data_expected;
+    logic              unused_flags;
 
-    assign hit         = status[lane_tag_index[l]];
-    assign unused_data_expected = hit.data_expected;
-    assign live        = hit.allocated & (hit.port == number_of(P)) & (hit.tag == lane_tag[l]);
-    assign unanswered  = live & ~(hit.settled & hit.answered);
-    assign ack_wait    = live & hit.settled & hit.ack_expected;
-    assign granted_any = WRITE_LANE ? (write_granted_q[0] != '0) : (home_granted_q[P] != '0);
-    assign accept_ok   = WRITE_LANE ? write_accept_ok_q : home_accept_ok_q;
+    assign hit          = status[head_verdict[l].index];
+    assign unused_flags = hit.data_expected ^ hit.answered;
+    assign head_ok      = head_marked[l] & ~head_verdict[l].skip & ~flush[l];
+    assign live         = hit.allocated & (hit.port == number_of(P)) & (hit.tag == head_q[l].tag);
+    assign ack_wait     = live & hit.settled & hit.ack_expected;
+    assign accept_ok    = WRITE_LANE ? write_accept_ok_q : home_accept_ok_q;
 
-    assign is_error[l]  = head_valid_q[l] & ~flush[l] &
-                          (head_q[l].bad | (head_q[l].reserved & ~granted_any) |
-                           (~head_q[l].reserved & (lane_tag_refused[l] | unanswered)));
-    assign is_resend[l] = head_valid_q[l] & ~flush[l] & ~is_error[l] & head_q[l].reserved;
-    assign is_accept[l] = head_valid_q[l] & ~flush[l] & ~is_error[l] & ~head_q[l].reserved &
-                          ~ack_wait & accept_ok;
-    assign is_refuse[l] = head_valid_q[l] & ~flush[l] & ~is_error[l] & ~head_q[l].reserved &
-                          ~ack_wait & ~accept_ok;
+    assign is_skip[l]   = head_marked[l] & head_verdict[l].skip & ~flush[l];
+    assign is_resend[l] = head_ok & head_q[l].reserved;
+    assign is_accept[l] = head_ok & ~head_q[l].reserved & ~ack_wait & accept_ok;
+    assign is_refuse[l] = head_ok & ~head_q[l].reserved & ~ack_wait & ~accept_ok;
 
     assign slot_want[l]  = (is_resend[l] | is_accept[l]) & slot_free;
     assign retry_want[l] = is_refuse[l] & retry_free[P] & ((P != IO) | ~order_full) &
@@ -310,7 +392,57 @@ module mkc_hn_ingress_request
   assign pick_port   = port_of(int'(pick_lane));
 
   for (genvar l = 0; l < LANES; l++) begin : g_take
-    assign take[l] = (pick_valid & pick_grant[l]) | (error_request[l] & error_grant[l]);
+    assign take[l] = (pick_valid & pick_grant[l]) | is_skip[l];
+  end
+
+  // QUEUED TAGS AND RESENDS
+  // A fresh head can be judged and picked in one cycle, so the pick wins.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_tag_queued
+    for (genvar t = 0; t < TAGS; t++) begin : g_tag
+      logic judged;
+      logic picked;
+
+      always_comb begin
+        judged = 1'b0;
+        for (int unsigned l = 0; l < LANES; l++) begin
+          if (port_of(l) == p) begin
+            judged |= check_new[l] & (arrival_q[l].request.tag == TAG_W'(t));
+          end
+        end
+      end
+
+      assign picked = pick_valid & (pick_port == p) & ~head_q[pick_lane].reserved &
+                      (head_q[pick_lane].tag == TAG_W'(t));
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          tag_queued_q[p][t] <= 1'b0;
+        end else if ((p == IO) && !link_up) begin
+          tag_queued_q[p][t] <= 1'b0;
+        end else if (picked) begin
+          tag_queued_q[p][t] <= 1'b0;
+        end else if (judged) begin
+          tag_queued_q[p][t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_resends_queued
+    logic resend_taken;
+
+    assign resend_taken = pick_valid & pick_grant[l] & head_q[l].reserved;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        resends_queued_q[l] <= '0;
+      end else if (flush[l]) begin
+        resends_queued_q[l] <= '0;
+      end else if (check_resend[l] != resend_taken) begin
+        resends_queued_q[l] <= check_resend[l] ? resends_queued_q[l] + 1'b1 :
+                                                 resends_queued_q[l] - 1'b1;
+      end
+    end
   end
 
   assign home_accept      = pick_slot & ~pick_write & is_accept[pick_lane];
@@ -521,7 +653,7 @@ module mkc_hn_ingress_request
 
   // ERRORS
   for (genvar l = 0; l < LANES; l++) begin : g_error
-    assign error_request[l] = is_error[l];
+    assign error_request[l] = check_bad[l];
 
     always_comb begin
       error_record[l]            = '0;
@@ -529,9 +661,9 @@ module mkc_hn_ingress_request
       error_record[l].kind       = ERR_PROTOCOL;
       error_record[l].port       = number_of(port_of(l));
       error_record[l].tag_valid  = 1'b1;
-      error_record[l].tag        = head_q[l].tag;
+      error_record[l].tag        = arrival_q[l].request.tag;
       error_record[l].line_valid = 1'b1;
-      error_record[l].line_addr  = head_q[l].line_addr;
+      error_record[l].line_addr  = arrival_q[l].request.line_addr;
     end
   end
 

@@ -13,7 +13,8 @@ module mkc_hn_regs
   parameter int unsigned SF_WAYS           = 8,
   parameter int unsigned NUM_SLICES        = 8,
   localparam int unsigned NUM_TRACKERS     = HOME_TRACKERS + IO_WRITE_TRACKERS + EVICT_TRACKERS,
-  localparam int unsigned IN_CHANNELS      = 3 * NUM_CPU_PORTS + 4  // ingress lanes, responses, data
+  localparam int unsigned IN_CHANNELS      = 3 * NUM_CPU_PORTS + 4,  // ingress lanes, responses, data
+  localparam int unsigned IN_PORTS         = NUM_CPU_PORTS + 1
 ) (
   input  logic                  clk,
   input  logic                  rst_n,
@@ -43,6 +44,7 @@ module mkc_hn_regs
   // ERROR EVENTS
   input  mkc_hn_err_event_t     in_rg_err [IN_ERR_PORTS],
   input  logic [IN_CHANNELS-1:0] in_rg_unexpected_q,          // every channel behind in_rg_err[0]
+  input  logic [IN_PORTS-1:0]   in_rg_poisoned_q,            // every port behind in_rg_err[1]
   input  mkc_hn_err_event_t     pl_rg_err [PL_ERR_PORTS],
   input  mkc_hn_err_event_t     tk_rg_err [TK_ERR_PORTS],
   input  mkc_hn_err_event_t     sn_rg_err [SN_ERR_PORTS],
@@ -192,7 +194,8 @@ module mkc_hn_regs
   logic [NUM_ERR_TYPES-1:0]  type_from_tracker;
   logic [SOURCE_COUNT_W-1:0] source_events [SOURCES];
 
-  // The first ingress source stands for every unexpected message of its cycle.
+  // The first ingress source stands for every unexpected message of its cycle, and the
+  // second for every poisoned line.
   always_comb begin
     for (int unsigned s = 0; s < SOURCES; s++) begin
       source_events[s] = SOURCE_COUNT_W'(1);
@@ -200,6 +203,10 @@ module mkc_hn_regs
     source_events[0] = '0;
     for (int unsigned c = 0; c < IN_CHANNELS; c++) begin
       source_events[0] = source_events[0] + SOURCE_COUNT_W'(in_rg_unexpected_q[c]);
+    end
+    source_events[1] = '0;
+    for (int unsigned p = 0; p < IN_PORTS; p++) begin
+      source_events[1] = source_events[1] + SOURCE_COUNT_W'(in_rg_poisoned_q[p]);
     end
   end
 

@@ -88,6 +88,7 @@ module tb_home_ingress
   logic [NP-1:0]         eg_in_credit_grant_taken;
   mkc_hn_err_event_t     in_rg_err [IN_ERR_PORTS];
   logic [CHANNELS-1:0]   in_rg_unexpected_q;
+  logic [NP-1:0]         in_rg_poisoned_q;
 
   mkc_hn_ingress #(
     .DATA_WIDTH        (DATA_WIDTH),
@@ -153,7 +154,8 @@ module tb_home_ingress
     .in_eg_credit_grant_q     (in_eg_credit_grant_q),
     .eg_in_credit_grant_taken (eg_in_credit_grant_taken),
     .in_rg_err                (in_rg_err),
-    .in_rg_unexpected_q       (in_rg_unexpected_q)
+    .in_rg_unexpected_q       (in_rg_unexpected_q),
+    .in_rg_poisoned_q         (in_rg_poisoned_q)
   );
 
   initial clk = 1'b0;
