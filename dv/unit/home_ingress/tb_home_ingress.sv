@@ -170,6 +170,8 @@ module tb_home_ingress
   int unsigned ready_percent;
   int unsigned take_percent;
   bit          io_opcode_errors;        // undefined opcodes on the I/O lanes as well
+  bit          burst_mode;              // runs of unexpected messages on every channel
+  bit          burst_window;
 
   function automatic bit chance(int unsigned percent);
     return ($urandom_range(99) < percent);
@@ -206,6 +208,7 @@ module tb_home_ingress
     bit snoop;
     int tracker;  // snoop data only
     bit dropped;  // snoop data of a response that counts as without data
+    bit stray;    // names no tracker or tag, dropped as unexpected
   } flit_t;
 
   typedef struct {
@@ -574,6 +577,7 @@ module tb_home_ingress
             f.poison = chance(10) ? POISON_W'($urandom) : '0;
             f.snoop  = 1'b0;
             f.dropped = 1'b0;
+            f.stray   = 1'b0;
             f.tracker = t;
             flit_queue[trk[t].port].push_back(f);
           end
@@ -649,6 +653,17 @@ module tb_home_ingress
   int unsigned snoop_clear_at [NT];
   bit          line_poison [NP];
   int          poison_expected;
+
+  // EVENT LATENCY
+  // The registers set a status bit in the cycle after the ingress reports its event, and the
+  // bit must be set no later than 16 cycles after the message is at the port.
+  localparam int unsigned REPORT_BOUND = 15;
+
+  int unsigned bad_at [CHANNELS][$];     // cycles the injected unexpected messages were sent
+  int unsigned poison_at [NP][$];        // cycles the last flits of poisoned lines were sent
+  bit          send_poison [NP];
+  int unsigned latency_max;
+  int unsigned strays_sent;
   int          poison_seen;
 
   // COUNTS
@@ -699,8 +714,11 @@ module tb_home_ingress
       dat_given[p] = 0;
       dat_spent[p] = 0;
       line_poison[p] = 0;
+      send_poison[p] = 0;
+      poison_at[p].delete();
       bad_requests[p].delete();
     end
+    for (int c = 0; c < CHANNELS; c++) bad_at[c].delete();
     for (int l = 0; l < LANES; l++) begin
       lane_queue[l].delete();
       lane_credits[l] = 0;
@@ -747,6 +765,7 @@ module tb_home_ingress
     dat_given[IO] = 0;
     dat_spent[IO] = 0;
     line_poison[IO] = 0;
+    send_poison[IO] = 0;
   endtask
 
   // DRIVE
@@ -809,6 +828,7 @@ module tb_home_ingress
         expected_errors[port]++;
         bad_sent[lane]++;
         bad_requests[port].push_back('{lane: lane, tag: s.tag, line: r.line});
+        bad_at[lane].push_back(cycle);
         return;
       end
     end else begin
@@ -841,6 +861,7 @@ module tb_home_ingress
         expected_errors[port]++;
         bad_sent[lane]++;
         bad_requests[port].push_back('{lane: lane, tag: s.tag, line: r.line});
+        bad_at[lane].push_back(cycle);
         return;
       end
     end
@@ -868,7 +889,9 @@ module tb_home_ingress
           tags[port][t].state = 1;
           tags[port][t].op    = op;
           tags[port][t].line  = LINE_ADDR_W'({$urandom, $urandom});
-          if ((l < C || io_opcode_errors) && chance(1)) tags[port][t].state = 5;
+          if ((l < C || io_opcode_errors) && chance(burst_window ? 40 : 1)) begin
+            tags[port][t].state = 5;
+          end
           lane_queue[l].push_back('{tag: t, reserved: 1'b0});
           if (force_send[l] && lane_credits[l] == 0) fail($sformatf("lane %0d has no credit", l));
           force_send[l] = 1'b0;
@@ -880,18 +903,20 @@ module tb_home_ingress
     // acknowledges and injected stray ones
     for (int p = 0; p < NP; p++) begin
       if (p == IO && link_down) continue;
-      if (p < C && traffic_on && chance(1)) begin
+      if (p < C && traffic_on && chance(burst_window ? 100 : 1)) begin
         int t;
         t = 200 + $urandom_range(40);
         if (tags[p][t].state == 0 && !tags[p][t].ack_pending) ack_queue[p].push_back('{tag: t, bad: 1});
       end
-      if (ack_queue[p].size() > 0 && rsp_credits[p] > 0 && chance(70)) begin
+      if (p == IO && traffic_on && burst_window) ack_queue[p].push_back('{tag: 250, bad: 1});
+      if (ack_queue[p].size() > 0 && rsp_credits[p] > 0 && chance(burst_window ? 100 : 70)) begin
         ack_t a;
         a = ack_queue[p].pop_front();
         rsp_credits[p]--;
         rsp_spent[p]++;
         if (a.bad) begin
           expected_errors[p]++;
+          bad_at[LANES+p].push_back(cycle);
         end else begin
           tags[p][a.tag].state       = 0;
           tags[p][a.tag].ack_pending = 1'b1;
@@ -949,22 +974,41 @@ module tb_home_ingress
             f.snoop   = 1'b1;
             f.tracker = t;
             f.dropped = dropped;
+            f.stray   = 1'b0;
             flit_queue[p].push_back(f);
           end
         end
       end
     end
 
+    // stray flits between lines: snoop data for a tracker kind that does not exist, WriteBack
+    // data with tag bit 8 set, bridge data for a tag with no write
+    for (int p = 0; p < NP; p++) begin
+      if (p == IO && link_down) continue;
+      if (traffic_on && burst_window) begin
+        flit_t f;
+        f = '{tag: 250, beat: 0, last: 1'b1, data: '0, poison: '0, snoop: 1'b0, tracker: 0,
+              dropped: 1'b0, stray: 1'b1};
+        if (p < C) f.snoop = chance(50);
+        flit_queue[p].push_back(f);
+      end
+    end
+
     // data flits
     for (int p = 0; p < NP; p++) begin
       if (p == IO && link_down) continue;
-      if (flit_queue[p].size() > 0 && dat_credits[p] > 0 && chance(70)) begin
+      if (flit_queue[p].size() > 0 && dat_credits[p] > 0 && chance(burst_window ? 100 : 70)) begin
         flit_t f;
         int    t;
         f = flit_queue[p].pop_front();
         dat_credits[p]--;
         dat_spent[p]++;
-        if (f.snoop && f.dropped) begin
+        if (f.stray) begin
+          t = 0;
+          expected_errors[p]++;
+          strays_sent++;
+          bad_at[LANES+NP+p].push_back(cycle);
+        end else if (f.snoop && f.dropped) begin
           t = f.tracker;
           if (f.last) drop_expect[p].push_back(t);
         end else if (f.snoop) begin
@@ -975,6 +1019,16 @@ module tb_home_ingress
           t = tags[p][f.tag].tracker;
           write_expect[p].push_back('{tracker: t, beat: f.beat, last: f.last, data: f.data,
                                       poison: f.poison});
+        end
+        if (!f.stray && !f.dropped) begin
+          send_poison[p] |= (|f.poison);
+          if (f.last) begin
+            if (send_poison[p]) begin
+              poison_at[p].push_back(cycle);
+              poison_expected++;
+            end
+            send_poison[p] = 1'b0;
+          end
         end
         if (p == IO) begin
           if ($test$plusargs("pooltrace")) $display("cyc %0d flit port %0d tracker %0d tag %0d beat %0d",
@@ -992,6 +1046,7 @@ module tb_home_ingress
           cpu_rxdat[p].kind   = f.snoop ? CHI_SNOOP_DATA : CHI_WB_DATA;
           cpu_rxdat[p].id     = f.snoop ? mkc_hn_id_t'(tracker_id(f.tracker)) :
                                           mkc_hn_id_t'(f.tag);
+          if (f.stray) cpu_rxdat[p].id = f.snoop ? mkc_hn_id_t'(9'h180) : mkc_hn_id_t'(9'h100 | f.tag);
           cpu_rxdat[p].beat   = 1'(f.beat);
           cpu_rxdat[p].last   = f.last;
           cpu_rxdat_data[p]   = f.data;
@@ -1173,7 +1228,6 @@ module tb_home_ingress
         end
         line_poison[port] |= (|w.poison);
         if (w.last) begin
-          if (line_poison[port]) poison_expected++;
           line_poison[port] = 1'b0;
           snoop_clear_at[t] = cycle + 2;
         end
@@ -1202,7 +1256,6 @@ module tb_home_ingress
         end
         line_poison[port] |= (|w.poison);
         if (w.last) begin
-          if (line_poison[port]) poison_expected++;
           line_poison[port] = 1'b0;
           data_expected[t] = 1'b0;
           trk[t].phase     = 4;
@@ -1224,6 +1277,17 @@ module tb_home_ingress
         if (!in_rg_unexpected_q[c]) continue;
         p = (c < LANES) ? ((c >= C) ? IO : c) : (c < LANES + NP) ? c - LANES : c - LANES - NP;
         seen_errors[p]++;
+        if (bad_at[c].size() == 0) begin
+          fail($sformatf("unexpected message reported on channel %0d with none sent there", c));
+        end else begin
+          int unsigned latency;
+          latency = cycle - bad_at[c].pop_front();
+          if (latency > latency_max) latency_max = latency;
+          if (latency > REPORT_BOUND) begin
+            fail($sformatf("unexpected message on channel %0d reported %0d cycles after it was sent",
+                           c, latency));
+          end
+        end
         if (seen_errors[p] > expected_errors[p]) begin
           fail($sformatf("protocol error on port %0d channel %0d that the bench did not inject",
                          p, c));
@@ -1256,9 +1320,25 @@ module tb_home_ingress
         end
       end
     end
-    if (in_rg_err[1].valid) begin
+    if (in_rg_err[1].valid != (in_rg_poisoned_q != '0)) begin
+      fail("poison record without its ports, or ports without a record");
+    end
+    if (in_rg_err[1].valid && in_rg_err[1].kind != EVT_DATA_POISON) begin
+      fail("poison event of the wrong type");
+    end
+    for (int p = 0; p < NP; p++) begin
+      if (!in_rg_poisoned_q[p]) continue;
       poison_seen++;
-      if (in_rg_err[1].kind != EVT_DATA_POISON) fail("poison event of the wrong type");
+      if (poison_at[p].size() == 0) begin
+        fail($sformatf("poison event on port %0d with no poisoned line sent", p));
+      end else begin
+        int unsigned latency;
+        latency = cycle - poison_at[p].pop_front();
+        if (latency > latency_max) latency_max = latency;
+        if (latency > REPORT_BOUND) begin
+          fail($sformatf("poison event on port %0d %0d cycles after the line was sent", p, latency));
+        end
+      end
     end
 
     // pool events at the pick: a refusal, or a tracker taken for the pipeline slot
@@ -1386,6 +1466,10 @@ module tb_home_ingress
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 80;
     if (!$value$plusargs("take=%d", take_percent)) take_percent = 70;
     io_opcode_errors = $test$plusargs("io_opcode");
+    burst_mode = $test$plusargs("burst");
+    burst_window = 1'b0;
+    latency_max = 0;
+    strays_sent = 0;
     cycle = 0;
     errors = 0;
     for (int p = 0; p < NP; p++) begin
@@ -1495,6 +1579,9 @@ module tb_home_ingress
         continue;
       end
 
+      // runs of unexpected messages on every channel for eight cycles
+      burst_window = burst_mode && traffic_on && (cycle % 400) < 8;
+
       tick();
       #1;
       link_reset_events();
@@ -1550,6 +1637,17 @@ module tb_home_ingress
       end
     end
     if (snoop_written == 0) fail("no snoop data written");
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (bad_at[c].size() != 0) begin
+        fail($sformatf("channel %0d: %0d unexpected messages never reported", c, bad_at[c].size()));
+      end
+    end
+    for (int p = 0; p < NP; p++) begin
+      if (poison_at[p].size() != 0) begin
+        fail($sformatf("port %0d: %0d poisoned lines never reported", p, poison_at[p].size()));
+      end
+    end
+    if (burst_mode && strays_sent == 0) fail("no stray data flit sent in the bursts");
     if (drops_seen == 0) fail("no snoop data dropped");
     for (int p = 0; p < C; p++) begin
       if (drop_expect[p].size() != 0) begin
@@ -1560,6 +1658,7 @@ module tb_home_ingress
              accepted, resent, retries, acks_applied, flits_written, snoop_written, drops_seen);
     $display("RESULT link resets %0d main resets %0d poison events %0d", link_resets, main_resets,
              poison_seen);
+    $display("RESULT stray flits %0d, longest event delay %0d cycles", strays_sent, latency_max);
     $display("RESULT I/O reads accepted %0d refused %0d resent %0d, writes accepted %0d refused %0d resent %0d, grants %0d, tags reused %0d, undefined opcodes %0d/%0d logged %0d/%0d",
              io_accepted[0], io_refused[0], io_resent[0], io_accepted[1], io_refused[1],
              io_resent[1], io_granted,
