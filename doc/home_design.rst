@@ -600,24 +600,59 @@ Ingress
 =======
 
 Each port has an RX register per channel and a queue behind it as deep as the
-credits it hands out (8), which is bypassed when empty. Credits go out only
-after ``pl_in_init_done_q``, and for the I/O port also only while
+credits it hands out (8, and 12 for a request lane, which also holds resends),
+which is bypassed when empty. Credits go out only after
+``pl_in_init_done_q``, and for the I/O port also only while
 ``io_link_rst_n`` is high and the port is clean.
 
 Tag tables are indexed by tag and hold a tracker index. An entry is live when
 that tracker is busy and its own record of port and tag names the entry, so a
-tracker that frees needs no table write. A request's tag is checked against
-its port's table and the trackers' status vectors
-(``tk_in_answered_q``, ``tk_in_ack_expected_q``). A live, unanswered tag is a
-protocol error, and a live, answered tag with an acknowledge outstanding makes
-the request wait at the head of its lane. Data flits are checked against
-``tk_in_data_expected_q``, ``sn_in_expect_q`` and ``sn_in_drop_q`` before they
-are written.
+tracker that frees needs no table write. Responses and data flits look up
+their tag at the port and carry the tracker index with them.
 
-An unexpected message leaves its queue in the cycle it is found, so a burst
-on every channel never backs up. The ingress passes on the record of the
-first such channel of the cycle (request lanes, then responses, then data)
-and a bit per channel (``in_rg_unexpected_q``).
+Every message gets its verdict a fixed number of cycles after it is at the
+port, whatever is queued ahead of it. Requests, responses and bridge data are
+judged in the next cycle. CPU data waits ``SNOOP_SETTLE`` (2) cycles, so that
+a snoop response at the port no later than its data has set the expectation.
+A verdict register per channel holds the message for that cycle, and each
+queue keeps the verdicts in a ring beside its entries. Verdicts come in
+arrival order, so the oldest one belongs to the head, and a fresh head takes
+the verdict of its own cycle. The head only carries out its verdict. It
+forwards or writes a good message and drops any other, which returns the
+credit.
+
+A verdict uses the state of its cycle and what is queued ahead of it on the
+channel:
+
+* A new request is dropped when its tag is live and unanswered
+  (``tk_in_answered_q``), refused and not yet resent, or held by a new request
+  of the port that is still queued, which a tag vector per port records. A
+  bridge read and write on one tag in the same cycle keep the write. A resend
+  is dropped when every grant outstanding is already matched by a resend
+  queued ahead of it. A live, answered tag with an acknowledge outstanding
+  (``tk_in_ack_expected_q``) passes, and the request waits at the head for
+  that acknowledge on the tracker its verdict named.
+* An acknowledge passes when the tracker of its tag expects one and no
+  earlier acknowledge for that tracker is queued (a bit per tracker) or in
+  ``in_tk_ack``. The good acknowledges of all ports share one pick per cycle.
+* A snoop response goes to the snoop unit in its verdict cycle, ahead of any
+  acknowledge queued before it, and its queue entry only returns the credit.
+* A data flit passes when its tracker wants it (``tk_in_data_expected_q`` or
+  ``sn_in_expect_q``), its beat follows the port's line, and no whole line for
+  that tracker has passed that the flags do not show yet. A bit per tracker
+  covers a line from its verdict to the cycle after its write. Snoop data
+  marked in ``sn_in_drop_q`` is dropped without a record, and
+  ``in_sn_dropped`` goes out at the verdict of the last flit.
+
+An event goes to the registers in the cycle after its verdict, so an
+unexpected message reaches them two cycles after it is at the port (three for
+CPU data), and a poisoned line two or three cycles after its last flit. The
+ingress passes on the record of the first unexpected message of the cycle
+(request lanes, then responses, then data) with a bit per channel
+(``in_rg_unexpected_q``), and the record of the first poisoned line with a
+bit per port (``in_rg_poisoned_q``). The data buffer takes one write per
+cycle for all ports and turns writes away while a memory R beat has its port,
+which delays only the writes and the credits.
 
 The refusal list of each pool keeps the refused requests in refusal order,
 the free trackers and, for the home pool, one reserve per port. It follows
@@ -716,8 +751,8 @@ The registers unit follows the map of *Mackerel home interface*, section
 "Registers", with offsets in the package. Each event type has one holding
 register, loaded with the first event of the type in a cycle, and the log
 takes one record per cycle from the holding registers in turn. The other
-events of the cycle, the ingress channels behind its record included, are
-counted in ``COUNTER`` and ``LOG_OVERFLOW`` at once. The status bit of an
+events of the cycle, the ingress channels and ports behind its two records
+included, are counted in ``COUNTER`` and ``LOG_OVERFLOW`` at once. The status bit of an
 event is therefore set in the cycle after the event reaches the unit, whatever
 the log is doing, and a held record that finds the log full is lost within one
 round of the holding registers (12 cycles). An

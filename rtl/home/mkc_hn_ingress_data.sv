@@ -160,9 +160,9 @@ module mkc_hn_ingress_data
   logic [NUM_PORTS-1:0]    good;
   logic [NUM_PORTS-1:0]    drop;            // snoop data of a response that counts as without data
   logic [NUM_PORTS-1:0]    bad;
-  logic [FLAT_W-1:0]       check_flat [NUM_PORTS];
-  mkc_hn_tracker_t         check_named [NUM_PORTS];
-  logic [NUM_PORTS-1:0]    check_known;
+  logic [FLAT_W-1:0]       target_flat [NUM_PORTS];
+  mkc_hn_tracker_t         target_named [NUM_PORTS];
+  logic [NUM_PORTS-1:0]    target_known;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_check
     mkc_hn_in_data_t   header;
@@ -175,22 +175,22 @@ module mkc_hn_ingress_data
 
     assign header         = checked[p].header;
     assign port           = number_of(p);
-    assign check_named[p] = mkc_hn_tracker_t'(header.id);
+    assign target_named[p] = mkc_hn_tracker_t'(header.id);
 
     always_comb begin
       if (header.snoop) begin
-        check_known[p] = mkc_hn_in_known(header.id, HOME_TRACKERS, IO_WRITE_TRACKERS,
+        target_known[p] = mkc_hn_in_known(header.id, HOME_TRACKERS, IO_WRITE_TRACKERS,
                                          EVICT_TRACKERS);
-        check_flat[p]  = check_known[p] ?
-                         FLAT_W'(mkc_hn_flat(check_named[p], HOME_TRACKERS, IO_WRITE_TRACKERS)) :
+        target_flat[p]  = target_known[p] ?
+                         FLAT_W'(mkc_hn_flat(target_named[p], HOME_TRACKERS, IO_WRITE_TRACKERS)) :
                          '0;
       end else begin
-        check_known[p] = ~header.id[TAG_W];
-        check_flat[p]  = checked[p].index;
+        target_known[p] = ~header.id[TAG_W];
+        target_flat[p]  = checked[p].index;
       end
     end
 
-    assign hit = status[check_flat[p]];
+    assign hit = status[target_flat[p]];
     assign unused_flags = hit.answered ^ hit.ack_expected;
 
     always_comb begin
@@ -209,19 +209,19 @@ module mkc_hn_ingress_data
       assign wanted  = ~header.snoop & owned & hit.data_expected;
       assign drop[p] = 1'b0;
     end else begin : g_cpu
-      assign drop[p] = checked[p].valid & header.snoop & check_known[p] &
-                       sn_in_drop_q[check_flat[p]][p];
+      assign drop[p] = checked[p].valid & header.snoop & target_known[p] &
+                       sn_in_drop_q[target_flat[p]][p];
       assign wanted = header.snoop ?
-                      (sn_in_expect_q[check_flat[p]].valid &
-                       (sn_in_expect_q[check_flat[p]].port == number_of(
+                      (sn_in_expect_q[target_flat[p]].valid &
+                       (sn_in_expect_q[target_flat[p]].port == number_of(
           p
       ))) : (owned & hit.data_expected);
     end
 
     // A line already judged whole leaves its flags set until it is written, so a flit for
     // the same tracker behind it is beyond the line.
-    assign good[p] = checked[p].valid & ~drop[p] & sequence_ok & check_known[p] & wanted &
-                     ~((p == IO) ? io_line_in_q[check_flat[p]] : line_in_q[check_flat[p]]);
+    assign good[p] = checked[p].valid & ~drop[p] & sequence_ok & target_known[p] & wanted &
+                     ~((p == IO) ? io_line_in_q[target_flat[p]] : line_in_q[target_flat[p]]);
     assign bad[p]  = checked[p].valid & ~drop[p] & ~good[p];
 
     assign verdict_valid[p] = checked[p].valid;
@@ -258,12 +258,12 @@ module mkc_hn_ingress_data
       judged  = 1'b0;
       cleared = 1'b0;
       for (int unsigned p = 0; p < NUM_CPU_PORTS; p++) begin
-        judged |= good[p] & checked[p].header.last & (check_flat[p] == FLAT_W'(t));
+        judged |= good[p] & checked[p].header.last & (target_flat[p] == FLAT_W'(t));
         cleared |= done_valid_q[p] & (done_flat_q[p] == FLAT_W'(t));
       end
     end
 
-    assign io_judged  = good[IO] & checked[IO].header.last & (check_flat[IO] == FLAT_W'(t));
+    assign io_judged  = good[IO] & checked[IO].header.last & (target_flat[IO] == FLAT_W'(t));
     assign io_cleared = done_valid_q[IO] & (done_flat_q[IO] == FLAT_W'(t));
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -285,8 +285,8 @@ module mkc_hn_ingress_data
 
   // HEAD TARGETS
   logic [NUM_PORTS-1:0] ready;
-  logic [FLAT_W-1:0]    target_flat [NUM_PORTS];
-  mkc_hn_tracker_t      target_id [NUM_PORTS];
+  logic [FLAT_W-1:0]    head_flat [NUM_PORTS];
+  mkc_hn_tracker_t      head_id [NUM_PORTS];
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_target
     mkc_hn_tracker_t named;
@@ -295,13 +295,13 @@ module mkc_hn_ingress_data
 
     always_comb begin
       if (head[p].snoop) begin
-        target_flat[p] = mkc_hn_in_known(head[p].id, HOME_TRACKERS, IO_WRITE_TRACKERS,
+        head_flat[p] = mkc_hn_in_known(head[p].id, HOME_TRACKERS, IO_WRITE_TRACKERS,
                                          EVICT_TRACKERS) ?
                          FLAT_W'(mkc_hn_flat(named, HOME_TRACKERS, IO_WRITE_TRACKERS)) : '0;
-        target_id[p]   = named;
+        head_id[p]   = named;
       end else begin
-        target_flat[p] = head_index[p];
-        target_id[p]   = mkc_hn_in_identity(int'(head_index[p]), HOME_TRACKERS,
+        head_flat[p] = head_index[p];
+        head_id[p]   = mkc_hn_in_identity(int'(head_index[p]), HOME_TRACKERS,
                                             IO_WRITE_TRACKERS);
       end
     end
@@ -350,8 +350,8 @@ module mkc_hn_ingress_data
 
   always_comb begin
     in_dt_write.valid  = pick_valid;
-    in_dt_write.id     = target_id[pick_port];
-    in_dt_write.line   = (head[pick_port].snoop && target_id[pick_port].kind == HN_KIND_IO_WRITE) ?
+    in_dt_write.id     = head_id[pick_port];
+    in_dt_write.line   = (head[pick_port].snoop && head_id[pick_port].kind == HN_KIND_IO_WRITE) ?
                          DBUF_OLD : DBUF_OWN;
     in_dt_write.beat   = head[pick_port].beat;
     in_dt_write.last   = head[pick_port].last;
@@ -381,7 +381,7 @@ module mkc_hn_ingress_data
       end else begin
         done_valid_q[p] <= here & head[p].last & ~flush[p];
         if (here) begin
-          done_flat_q[p] <= target_flat[p];
+          done_flat_q[p] <= head_flat[p];
         end
       end
     end
@@ -390,7 +390,7 @@ module mkc_hn_ingress_data
   // DROPPED SNOOP DATA
   for (genvar p = 0; p < NUM_CPU_PORTS; p++) begin : g_dropped
     assign in_sn_dropped[p]    = drop[p] & checked[p].header.last;
-    assign in_sn_dropped_id[p] = check_named[p];
+    assign in_sn_dropped_id[p] = target_named[p];
   end
 
   // EVENTS
@@ -406,7 +406,7 @@ module mkc_hn_ingress_data
       poison_record[p].from_tracker = 1'b1;
       poison_record[p].port         = number_of(p);
       poison_record[p].id_valid     = 1'b1;
-      poison_record[p].id           = checked[p].header.snoop ? check_named[p] :
+      poison_record[p].id           = checked[p].header.snoop ? target_named[p] :
                                       mkc_hn_in_identity(int'(checked[p].index), HOME_TRACKERS,
                                                          IO_WRITE_TRACKERS);
     end
@@ -420,8 +420,8 @@ module mkc_hn_ingress_data
       error_record[p].port      = number_of(p);
       error_record[p].tag_valid = ~checked[p].header.snoop;
       error_record[p].tag       = checked[p].header.id[TAG_W-1:0];
-      error_record[p].id_valid  = checked[p].header.snoop & check_known[p];
-      error_record[p].id        = check_named[p];
+      error_record[p].id_valid  = checked[p].header.snoop & target_known[p];
+      error_record[p].id        = target_named[p];
     end
   end
 
