@@ -27,6 +27,7 @@ class mkc_hn_tb_chi_txn;
   bit                  ack_sent;
   longint              ack_cycle = -1;
   longint              at_cycle = -1;     // a directed request goes no earlier than this cycle
+  int                  forced_tag = -1;   // a directed request on this tag, see request_on_tag
   bit                  finished;          // acknowledge sent, or WriteBack or Evict completed
 
   function string describe(int port);
@@ -96,6 +97,10 @@ class mkc_hn_tb_agent;
   bit                   traffic_on = 1;
   bit                   stores_on = 1;
   bit                   snoops_held;         // no snoop response goes out while set
+  bit                   acks_held;           // no completion acknowledge goes out while set
+  bit                   data_held;           // no snoop or WriteBack data goes out while set
+  bit                   inject_behind;       // injected messages wait for the agent's own ready ones
+  longint               injected_last[3] = '{-1, -1, -1};  // last injected request, response, flit at the port
   mkc_chi_rsp_t         injected_rsps[$];    // responses no snoop or answer asked for
   mkc_chi_wdat_t        injected_flits[$];
   mkc_chi_req_t         injected_reqs[$];
@@ -547,19 +552,31 @@ class mkc_hn_tb_agent;
     credit_out[channel] = home_credit[channel].next_wire(next);
   endfunction
 
+  function bit response_ready(mkc_hn_tb_rsp_item item, longint next);
+    if (item.due > next) return 0;
+    if (snoops_held && item.message.kind == CHI_SNOOP_RESP) return 0;
+    if (acks_held && item.acknowledges != null) return 0;
+    return 1;
+  endfunction
+
+  function bit own_response_ready(longint next);
+    foreach (rsp_queue[position]) if (response_ready(rsp_queue[position], next)) return 1;
+    return 0;
+  endfunction
+
   function void plan_response(longint next);
     rsp_valid = 0;
     if (!rsp_credit.available()) return;
-    if (injected_rsps.size() > 0) begin
+    if (injected_rsps.size() > 0 && !(inject_behind && own_response_ready(next))) begin
       rsp_credit.spend();
       rsp_valid = 1;
       rsp       = injected_rsps.pop_front();
+      injected_last[1] = next;
       return;
     end
     foreach (rsp_queue[position]) begin
       mkc_hn_tb_rsp_item item = rsp_queue[position];
-      if (item.due > next) continue;
-      if (snoops_held && item.message.kind == CHI_SNOOP_RESP) continue;
+      if (!response_ready(item, next)) continue;
       rsp_credit.spend();
       rsp_valid = 1;
       rsp       = item.message;
@@ -573,11 +590,12 @@ class mkc_hn_tb_agent;
     end
   endfunction
 
-  // The acknowledge ends the transaction, so the tag and the line are free from here.
+  // The acknowledge ends the transaction, so the tag and the line are free from here. A request
+  // sent on the tag ahead of the acknowledge keeps the tag.
   function void finish(mkc_hn_tb_chi_txn txn);
     txn.ack_sent = 1;
     txn.finished = 1;
-    txns.delete(txn.tag);
+    if (txns.exists(txn.tag) && txns[txn.tag] == txn) txns.delete(txn.tag);
     if (cache.exists(txn.line)) begin
       cache[txn.line].pending_tag = -1;
       if (cache[txn.line].state == CACHE_I) cache.delete(txn.line);
@@ -585,21 +603,29 @@ class mkc_hn_tb_agent;
   endfunction
 
   // Flits of one line go back to back, beat 0 first, snoop data no earlier than its response.
+  function bit own_data_ready(longint next);
+    mkc_hn_tb_dat_item flits;
+    if (data_held || dat_queue.size() == 0) return 0;
+    flits = dat_queue[0];
+    return flits.due <= next && (flits.after == null || flits.after.sent);
+  endfunction
+
   function void plan_data(longint next);
     mkc_hn_tb_dat_item flits;
     int                row;
+    bit                behind = inject_behind && own_data_ready(next);
     dat_valid = 0;
-    if (injected_flits.size() > 0 && dat_credit.available()) begin
+    if (injected_flits.size() > 0 && dat_credit.available() && !behind) begin
       dat_credit.spend();
       dat_valid  = 1;
       dat        = injected_flits.pop_front();
       dat_data   = mkc_hn_random_line();
       dat_poison = '0;
+      injected_last[2] = next;
       return;
     end
-    if (dat_queue.size() == 0 || !dat_credit.available()) return;
+    if (!dat_credit.available() || !own_data_ready(next)) return;
     flits = dat_queue[0];
-    if (flits.due > next || (flits.after != null && !flits.after.sent)) return;
     dat_credit.spend();
     row        = flits.rows_sent;
     dat_valid  = 1;
@@ -617,13 +643,17 @@ class mkc_hn_tb_agent;
     end
   endfunction
 
+  // A resend takes no request credit, an injected one included.
   function void plan_request(longint next);
     mkc_hn_tb_chi_txn txn;
+    bit               behind = inject_behind && own_request_ready(next);
     req_valid = 0;
-    if (injected_reqs.size() > 0 && req_credit.available()) begin
-      req_credit.spend();
+    if (injected_reqs.size() > 0 && (injected_reqs[0].reserved || req_credit.available()) &&
+        !behind) begin
+      if (!injected_reqs[0].reserved) req_credit.spend();
       req_valid = 1;
       req       = injected_reqs.pop_front();
+      injected_last[0] = next;
       return;
     end
     if (resend_queue.size() > 0) begin
@@ -763,6 +793,27 @@ class mkc_hn_tb_agent;
   endfunction
 
   // DIRECTED REQUESTS
+  // A tag whose transaction has its answer and only owes the acknowledge may carry the next
+  // request, which the home holds until that acknowledge.
+  function bit tag_reusable(int tag);
+    return !txns.exists(tag) || txns[tag].answered && !txns[tag].ack_sent;
+  endfunction
+
+  function int directed_tag(mkc_hn_tb_chi_txn txn);
+    if (txn.forced_tag < 0) return free_tag();
+    return tag_reusable(txn.forced_tag) ? txn.forced_tag : -1;
+  endfunction
+
+  function bit own_request_ready(longint next);
+    mkc_hn_tb_chi_txn txn;
+    if (resend_queue.size() > 0) return 1;
+    if (directed.size() == 0 || !req_credit.available()) return 0;
+    txn = directed[0];
+    if (txn.at_cycle > next) return 0;
+    if (cache.exists(txn.line) && cache[txn.line].pending_tag >= 0) return 0;
+    return directed_tag(txn) >= 0;
+  endfunction
+
   function mkc_hn_tb_chi_txn take_directed(longint next);
     mkc_hn_tb_chi_txn     txn;
     mkc_hn_tb_cache_entry entry;
@@ -772,7 +823,7 @@ class mkc_hn_tb_agent;
     if (txn.at_cycle > next) return null;
     entry = cache.exists(txn.line) ? cache[txn.line] : null;
     if (entry != null && entry.pending_tag >= 0) return null;
-    tag = free_tag();
+    tag = directed_tag(txn);
     if (tag < 0) return null;
     void'(directed.pop_front());
     return open_request(txn.line, txn.opcode, tag, txn);
@@ -787,6 +838,12 @@ class mkc_hn_tb_agent;
     return txn;
   endfunction
 
+  function mkc_hn_tb_chi_txn request_on_tag(longint line, mkc_chi_op_e opcode, int tag);
+    mkc_hn_tb_chi_txn txn = request(line, opcode);
+    txn.forced_tag = tag;
+    return txn;
+  endfunction
+
   function void inject_response(mkc_chi_txrsp_e kind, int id, bit data);
     mkc_chi_rsp_t message;
     message.kind   = kind;
@@ -797,10 +854,10 @@ class mkc_hn_tb_agent;
     injected_rsps.push_back(message);
   endfunction
 
-  function void inject_request(int opcode, int tag, longint line);
+  function void inject_request(int opcode, int tag, longint line, bit reserved = 0);
     mkc_chi_req_t message;
     message.opcode    = mkc_chi_op_e'(opcode);
-    message.reserved  = 1'b0;
+    message.reserved  = reserved;
     message.slice     = mkc_slice_t'(cfg.slice_id);
     message.tag       = mkc_tag_t'(tag);
     message.line_addr = mkc_line_addr_t'(line);

@@ -91,6 +91,9 @@ class mkc_hn_tb_bridge;
   bit                  data_held;              // no write data goes out while set
   mkc_fab_ack_t        injected_acks[$];       // acknowledges no transaction expects
   mkc_fab_wdat_t       injected_flits[$];      // data flits no grant asked for
+  mkc_fab_req_t        injected_reqs[2][$];    // requests of no transaction, per lane
+  bit                  inject_behind;          // injected messages wait for the bridge's own ready ones
+  longint              injected_last[4] = '{-1, -1, -1, -1};  // read lane, write lane, response, data
   longint              abandoned[int];         // tag to the reset that dropped its transaction
 
   // statistics
@@ -425,6 +428,7 @@ class mkc_hn_tb_bridge;
 
   function void plan_ack(longint next);
     mkc_hn_tb_io_txn chosen;
+    bit              own_ready;
     ack_valid = 0;
     foreach (stream_writes[stream]) begin
       foreach (stream_writes[stream][position]) begin
@@ -435,10 +439,12 @@ class mkc_hn_tb_bridge;
         if (chosen == null || txn.completion_cycle < chosen.completion_cycle) chosen = txn;
       end
     end
-    if (injected_acks.size() > 0 && rsp_credit.available()) begin
+    own_ready = chosen != null && !acks_held;
+    if (injected_acks.size() > 0 && rsp_credit.available() && !(inject_behind && own_ready)) begin
       rsp_credit.spend();
       ack_valid = 1;
       ack       = injected_acks.pop_front();
+      injected_last[2] = next;
       return;
     end
     if (chosen == null || acks_held || !rsp_credit.available()) return;
@@ -470,17 +476,24 @@ class mkc_hn_tb_bridge;
   endfunction
 
   // Flits of one line go out back to back in grant order, each on a data credit.
+  function bit own_data_ready(longint next);
+    if (data_held || data_queue.size() == 0 || !txns.exists(data_queue[0])) return 0;
+    return txns[data_queue[0]].data_ready <= next;
+  endfunction
+
   function void plan_data(longint next);
     mkc_hn_tb_io_txn txn;
     int              row;
+    bit              behind = inject_behind && own_data_ready(next);
     dat_valid = 0;
-    if (injected_flits.size() > 0 && dat_credit.available()) begin
+    if (injected_flits.size() > 0 && dat_credit.available() && !behind) begin
       dat_credit.spend();
       dat_valid  = 1;
       dat        = injected_flits.pop_front();
       dat_data   = mkc_hn_random_line();
       dat_mask   = '1;
       dat_poison = '0;
+      injected_last[3] = next;
       return;
     end
     if (data_held || data_queue.size() == 0 || !dat_credit.available()) return;
@@ -507,11 +520,40 @@ class mkc_hn_tb_bridge;
     end
   endfunction
 
-  // Resends go ahead of new requests and take no lane credit.
+  function bit own_request_ready(int lane, longint next);
+    if (resend_queue[lane].size() > 0) return 1;
+    if (lane_held[lane] || !lane_credit[lane].available()) return 0;
+    foreach (directed[position]) begin
+      mkc_hn_tb_io_txn txn = directed[position];
+      int              tag = txn.tag;
+      if (txn.is_write != (lane == 1)) continue;
+      if (txn.at_cycle > next) return 0;
+      if (tag < 0) tag = free_tag(txn.is_write);
+      return tag >= 0 && tag_free(tag) && line_free(txn.line);
+    end
+    return 0;
+  endfunction
+
+  // Resends go ahead of new requests and take no lane credit, an injected resend included.
   function void plan_request(int lane, longint next);
     mkc_hn_tb_io_txn txn;
+    bit              behind = inject_behind && own_request_ready(lane, next);
     if (lane == 1) wr_valid = 0;
     else rd_valid = 0;
+    if (injected_reqs[lane].size() > 0 &&
+        (injected_reqs[lane][0].reserved || lane_credit[lane].available()) && !behind) begin
+      mkc_fab_req_t request = injected_reqs[lane].pop_front();
+      if (!request.reserved) lane_credit[lane].spend();
+      if (lane == 1) begin
+        wr_valid = 1;
+        wr       = request;
+      end else begin
+        rd_valid = 1;
+        rd       = request;
+      end
+      injected_last[lane] = next;
+      return;
+    end
     if (resend_queue[lane].size() > 0) begin
       txn = txns[resend_queue[lane].pop_front()];
       send(lane, txn, 1, next);
@@ -677,6 +719,17 @@ class mkc_hn_tb_bridge;
     injected_acks.push_back(message);
   endfunction
 
+  function void inject_request(int lane, int opcode, int tag, longint line, bit reserved = 0);
+    mkc_fab_req_t message;
+    message.opcode    = mkc_fab_op_e'(opcode);
+    message.relaxed   = 1'b0;
+    message.reserved  = reserved;
+    message.slice     = mkc_slice_t'(cfg.slice_id);
+    message.tag       = mkc_tag_t'(tag);
+    message.line_addr = mkc_line_addr_t'(line);
+    injected_reqs[lane].push_back(message);
+  endfunction
+
   function void inject_flit(int tag, int row);
     mkc_fab_wdat_t message;
     message.slice = mkc_slice_t'(cfg.slice_id);
@@ -688,7 +741,7 @@ class mkc_hn_tb_bridge;
 
   function bit idle();
     return txns.size() == 0 && directed.size() == 0 && injected_acks.size() == 0 &&
-        injected_flits.size() == 0;
+        injected_flits.size() == 0 && injected_reqs[0].size() == 0 && injected_reqs[1].size() == 0;
   endfunction
 
   function bit done();
