@@ -924,10 +924,18 @@ class mkc_hn_ref_model;
     return txn;
   endfunction
 
-  function bit tag_busy(int port, int tag);
+  // A refusal keeps its tag until it is resent, and the resend on the oldest granted refusal
+  // is the one request that may carry that tag.
+  function bit tag_busy(int port, int tag, bit resend);
     mkc_hn_ref_txn requests[$] = ports[port].tags[tag];
     foreach (requests[index]) begin
       if (!requests[index].answered && !requests[index].abandoned) return 1;
+    end
+    foreach (ports[port].refusals[index]) begin
+      mkc_hn_ref_txn refusal = ports[port].refusals[index];
+      if (refusal.tag != tag) continue;
+      if (resend && index == 0 && refusal.credit_granted) continue;
+      return 1;
     end
     return 0;
   endfunction
@@ -974,7 +982,7 @@ class mkc_hn_ref_model;
       return;
     end
     op = mkc_hn_ref_op_e'(int'(request.opcode));
-    if (tag_busy(port, request.tag)) begin
+    if (tag_busy(port, request.tag, request.reserved)) begin
       protocol(port, $sformatf("request on tag %0d, which is not answered yet", request.tag));
       return;
     end
@@ -1006,7 +1014,7 @@ class mkc_hn_ref_model;
       protocol(MKC_HN_REF_IO_PORT, $sformatf("write tag %0d", request.tag));
       return;
     end
-    if (tag_busy(MKC_HN_REF_IO_PORT, request.tag)) begin
+    if (tag_busy(MKC_HN_REF_IO_PORT, request.tag, request.reserved)) begin
       protocol(MKC_HN_REF_IO_PORT, $sformatf(
                "request on tag %0d, which is not answered yet", request.tag));
       return;
