@@ -218,6 +218,8 @@ module mkc_home_port_checker
   // HOME RX CREDITS
   // A sender holds what the home handed out less what it sent, never more than the home's
   // handout, and a resend spends a credit grant instead.
+  // Tests that send resends with no credit grant on purpose turn the grant count off.
+  bit   check_resends;
   int   io_rx_held [IO_CHANNELS];
   int   io_grants;
   logic [IO_CHANNELS-1:0] io_rx_spend;
@@ -257,7 +259,9 @@ module mkc_home_port_checker
       io_rx_spend[channel] |-> io_rx_held[channel] > 0);
   end
 
-  assume property (@(posedge clk) disable iff (!rst_n || !io_link_rst_n)
+  initial check_resends = !$test$plusargs("inject_resends");
+
+  assume property (@(posedge clk) disable iff (!rst_n || !io_link_rst_n || !check_resends)
     io_resends != 2'b00 |-> io_grants >= int'(io_resends[0]) + int'(io_resends[1]));
 
   // CPU PORTS
@@ -318,7 +322,7 @@ module mkc_home_port_checker
         rx_spend[channel] |-> rx_held[channel] > 0);
     end
 
-    assume property (@(posedge clk) disable iff (!rst_n) resend |-> grants > 0);
+    assume property (@(posedge clk) disable iff (!rst_n || !check_resends) resend |-> grants > 0);
 
     // Fields of what the home sends
     assert property (@(posedge clk) disable iff (!rst_n)
