@@ -711,14 +711,6 @@ class mkc_hn_tb_bridge;
     return txn;
   endfunction
 
-  function void inject_ack(int tag, bit commit);
-    mkc_fab_ack_t message;
-    message.commit = commit;
-    message.slice  = mkc_slice_t'(cfg.slice_id);
-    message.tag    = mkc_tag_t'(tag);
-    injected_acks.push_back(message);
-  endfunction
-
   function void inject_request(int lane, int opcode, int tag, longint line, bit reserved = 0);
     mkc_fab_req_t message;
     message.opcode    = mkc_fab_op_e'(opcode);
@@ -728,6 +720,14 @@ class mkc_hn_tb_bridge;
     message.tag       = mkc_tag_t'(tag);
     message.line_addr = mkc_line_addr_t'(line);
     injected_reqs[lane].push_back(message);
+  endfunction
+
+  function void inject_ack(int tag, bit commit);
+    mkc_fab_ack_t message;
+    message.commit = commit;
+    message.slice  = mkc_slice_t'(cfg.slice_id);
+    message.tag    = mkc_tag_t'(tag);
+    injected_acks.push_back(message);
   endfunction
 
   function void inject_flit(int tag, int row);

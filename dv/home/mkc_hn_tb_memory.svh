@@ -11,6 +11,7 @@ class mkc_hn_tb_burst;
   mkc_hn_poison_t poison;
   int             row_resp[ROWS_MAX];
   mkc_hn_poison_t row_poison_extra;  // RUSER bits injected on top of the stored poison
+  bit             stray;           // one R beat, RLAST set, for an ID with no read outstanding
 endclass
 
 class mkc_hn_tb_memory;
@@ -47,6 +48,7 @@ class mkc_hn_tb_memory;
   int              forced_bresp[longint][$];
   mkc_hn_poison_t  forced_ruser[longint][$];
   int              injected_b[$];       // B responses for IDs with no write outstanding
+  int              injected_r[$];       // R beats for IDs with no read outstanding
 
   // statistics
   int              ar_count;
@@ -112,8 +114,13 @@ class mkc_hn_tb_memory;
     injected_b.push_back(id);
   endfunction
 
+  function void inject_r(int id);
+    injected_r.push_back(id);
+  endfunction
+
   function bit idle();
-    return aw_open.size() == 0 && writes.size() == 0 && reads.size() == 0 && injected_b.size() == 0;
+    return aw_open.size() == 0 && writes.size() == 0 && reads.size() == 0 &&
+        injected_b.size() == 0 && injected_r.size() == 0;
   endfunction
 
   function void reset();
@@ -195,7 +202,7 @@ class mkc_hn_tb_memory;
     end
     if (rvalid && port.rready) begin
       r_current.beats_done++;
-      if (r_current.beats_done == cfg.rows_per_line) begin
+      if (r_current.beats_done == cfg.rows_per_line && !r_current.stray) begin
         line_open.delete(r_current.line);
         foreach (reads[position]) begin
           if (reads[position] == r_current) begin
@@ -370,6 +377,13 @@ class mkc_hn_tb_memory;
   function void drive_r(longint cycle);
     int position;
     int row;
+    if (r_current == null && injected_r.size() > 0) begin
+      r_current       = new();
+      r_current.id    = injected_r.pop_front();
+      r_current.line  = -1;
+      r_current.data  = mkc_hn_random_line();
+      r_current.stray = 1;
+    end
     if (r_current == null) begin
       position = pick(reads, cycle);
       if (position >= 0) r_current = reads[position];
@@ -380,7 +394,7 @@ class mkc_hn_tb_memory;
     rid   = r_current.id;
     rdata = r_current.data >> (row * cfg.row_bytes * 8);
     rresp = r_current.row_resp[row];
-    rlast = (row == cfg.rows_per_line - 1);
+    rlast = r_current.stray || (row == cfg.rows_per_line - 1);
     ruser = (r_current.poison | r_current.row_poison_extra) >> (row * (cfg.row_bytes / 8));
   endfunction
 
