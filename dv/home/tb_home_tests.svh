@@ -26,6 +26,7 @@ localparam int WAIT_LIMIT = 20000;
 `include "tb_home_tests_resets.svh"
 `include "tb_home_tests_victims.svh"
 `include "tb_home_tests_err_queued.svh"
+`include "tb_home_tests_err_runs.svh"
 
 // TEST SETUP
 // Test defaults are set before the plusargs are read, so a run line can still override them.
@@ -35,6 +36,7 @@ function automatic void configure_test();
   configure_reset_test();
   configure_victim_test();
   configure_err_queued_test();
+  configure_err_runs_test();
   case (cfg.test)
     "rand": begin
       cfg.io_ops    = 600;
@@ -107,6 +109,10 @@ task automatic run_test();
   end
   if (is_err_queued_test(cfg.test)) begin
     run_err_queued_test();
+    return;
+  end
+  if (is_err_runs_test(cfg.test)) begin
+    run_err_runs_test();
     return;
   end
   case (cfg.test)
