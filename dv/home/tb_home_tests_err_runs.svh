@@ -1,9 +1,4 @@
 // RUNS OF UNEXPECTED MESSAGES
-// A round puts a run of back-to-back unexpected messages on each channel of its plan, every
-// channel starting in the same cycle with all its credits available. With L the cycle of the
-// last message, an INT_CLEAR in cycle L+17 must leave INT_STATUS 0 and irq low, because every
-// event sets its bit within 16 cycles of its message. COUNTER[4], and the records popped or
-// lost, grow by one per message.
 typedef enum int {
   STRAY_NONE,
   STRAY_TAG_BUSY,          // request on a tag whose transaction is not answered
@@ -649,6 +644,10 @@ task automatic wait_rx_credits(string name);
 endtask
 
 // ROUND
+// Every channel of the plan carries its run back to back from one cycle, with all its credits
+// available. With L the cycle of the last message, an INT_CLEAR in cycle L+17 must leave
+// INT_STATUS 0 and irq low, because every event sets its bit within 16 cycles of its message.
+// COUNTER[4], and the records popped or lost, grow by one per message.
 task automatic stray_round(string name);
   logic [31:0] counter_before;
   logic [31:0] counter_after;
