@@ -1167,7 +1167,7 @@ cut has a placement density of 0.60.
      - 32 write trackers, 8 streams
      - 18,385
      - 40%
-     - no
+     - yes
    * - ``rd_tracker_24x4``
      - ``mkc_rd_tracker``
      - 256 bits, 24 read trackers, 4 streams
@@ -1191,7 +1191,7 @@ cut has a placement density of 0.60.
      - the default configuration
      - 5,899
      - 15%
-     - no
+     - yes
 
 The ordering engine holds the deepest logic (the commit pick and the hazard
 CAM), so it is laid out at the largest tracker and stream counts that fit. The
@@ -1204,7 +1204,7 @@ room for on its edge, and it gets a larger die.
 The whole block at the small size (97,229 cells) is too large to lay out, so
 ``make pnr`` synthesizes it only, for the gate-level checks. No layout covers
 the ordering engine at its default 64 write and 96 read trackers and 32
-streams (126,000 to 143,000 cells). Until the other six cuts have a result,
+streams (126,000 to 143,000 cells). Until the other four cuts have a result,
 the paths of their units are timed only before placement, by ``make synth``
 of the default design.
 
@@ -1254,47 +1254,60 @@ routed, extracted design.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 31 23 23 23
 
    * - Figure
      - ``order_16x24x4``
-     - ``frontend_small``
+     - ``wr_tracker_32x8``
+     - ``regs_default``
    * - Cells
      - 37,850
-     - not finished (see below)
+     - 19,023
+     - 8,138
    * - Area (um2)
      - 5,589
-     -
+     - 2,451
+     - 905
    * - Utilization
      - 42.2%
-     -
+     - 41.4%
+     - 18.6%
    * - Worst setup slack, WC
      - +0.406 ns
-     -
+     - +0.991 ns
+     - +1.282 ns
    * - Worst hold slack, WC
      - +0.063 ns
-     -
+     - +0.037 ns
+     - +0.041 ns
    * - Worst setup slack, BC
      - +1.442 ns
-     -
+     - +1.441 ns
+     - +1.565 ns
    * - Worst hold slack, BC
      - +0.037 ns
-     -
+     - +0.037 ns
+     - +0.037 ns
    * - Router DRC violations
      - 0
-     -
+     - 0
+     - 0
    * - Unrouted nets
      - 0
-     -
+     - 0
+     - 0
 
-Only the ordering engine cut has a result. The front-end cut has run three
-times without one: the first run stopped in floorplan, and the second and
-third were stopped in detail routing. After global routing, with estimated
-wires, its worst setup slack at WC was +1.109 ns. The read tracker cut was
-stopped in its first detail routing iteration, with +0.924 ns after global
-routing. The register cut was stopped in detail routing when the machine ran
-out of memory. The write tracker, fabric port and containment cuts have not
-been run.
+Three cuts have a result. The front-end cut has run three times without one:
+the first run stopped in floorplan, and the second and third were stopped in
+detail routing. After global routing, with estimated wires, its worst setup
+slack at WC was +1.109 ns. The read tracker cut was stopped in its first
+detail routing iteration, with +0.924 ns after global routing. The fabric
+port and containment cuts have not been run.
+
+The write tracker and register cuts were laid out side by side on four
+threads each. Detail routing of the write tracker took 44 minutes and peaked
+at 8.4 GB, after one restart from its global route when the machine ran out
+of memory.
 
 The ordering engine cut meets 3,000 ps at both corners. Its worst setup path
 at WC runs from the ``cu_oe_hold`` input into the strict burst registers of

@@ -177,7 +177,9 @@ Each figure names the make target that measured it.
 | fabric port alone, default configuration, before placement | under 35,000 cells | 33,347 cells (was 59,572) | `make -C syn cut_synth CUT=fabric_port_default` |
 | default design at 333 MHz, ASAP7, before placement | no negative slack | not re-run since the containment and fabric port rework; the last run, before them and five smaller fixes, had worst setup slack +0.492 ns (WC), hold -0.002 ns (BC, before clock tree and hold repair) and 519,312 cells | `make synth` |
 | layout of the ordering engine at 16 write and 24 read trackers and 4 streams (35,963 cells), 3,000 ps | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | setup +0.406 ns (WC) and +1.442 ns (BC), hold +0.063 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets | `make pnr` (cut `order_16x24x4`) |
-| layout of the other six cuts | the same | no result; see known issues | `make pnr` |
+| layout of the write tracker at 32 trackers and 8 streams (18,385 cells), 3,000 ps | the same | setup +0.991 ns (WC) and +1.441 ns (BC), hold +0.037 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets | `make -C syn cut_layout CUT=wr_tracker_32x8` (detail routing restarted once from the global route after the machine ran out of memory) |
+| layout of the registers, default configuration (5,899 cells), 3,000 ps | the same | setup +1.282 ns (WC) and +1.565 ns (BC), hold +0.041 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets | `make -C syn cut_layout CUT=regs_default` |
+| layout of the other four cuts | the same | no result; see known issues | `make pnr` |
 | synthesized netlist of the small configuration against the top-level testbench in Verilator | passes | `top_rand_small` passed before the containment and fabric port rework; not re-run | `make pnr` (`dv/gate/run.sh`) |
 | home: one request per cycle into the pipeline over random sets, no eviction, with every update write | 1 per cycle | 1.000 at every seed run (`home_pipeline_h5_throughput_default`, `_2_default`, deepest bank queue 4 and 5 of 12); 1.000 at the home top level | `make test` (`home_pipeline_h5_throughput_*`, `home_h5_alloc_rate_default`) |
 | home: the home's top-level runs | every run passes | 65 runs: 52 pass in the plain build (every directed flow, eviction, victim, H1, H3, H4, H5, register, memory error, poison, timeout and irq run, the link reset sweeps, and random runs at the default, small, one-way and large sizes), the others fail and are listed | `make test` (`home_*`) |
@@ -207,15 +209,14 @@ Missed targets and parts not run, bridge:
 - `make synth` has not been run since the containment and fabric port rework and five
   smaller fixes. The last run met setup (+0.492 ns) and missed hold before clock tree and
   hold repair by 0.002 ns into the register-file macros.
-- `make pnr` has not run end to end. Only the ordering engine cut has a result. The front end
+- `make pnr` has not run end to end. The ordering engine, write tracker and register cuts
+  have results, each from its own `make -C syn cut_layout` run. The front end
   cut (`frontend_small`) has run three times without a result: the first stopped in
   floorplan, the second and third were stopped in detail routing (the third after its first
   optimization iteration, 5,606 violations left), and its best figure is +1.109 ns worst
   setup slack at the slow corner after global routing. The read tracker cut
   (`rd_tracker_24x4`) was stopped in its first detail routing iteration with +0.924 ns after
-  global routing. The register cut (`regs_default`) was killed in detail routing when the
-  machine ran out of memory. The write tracker, fabric port and containment cuts have not
-  been started.
+  global routing. The fabric port and containment cuts have not been started.
 - The gate-level checks ran before the containment and fabric port rework and have not been
   repeated.
 - The top-level proofs are bounded: commit order at depth 24, B at 15, R at 17. They rule
@@ -252,22 +253,16 @@ Weaknesses of the bridge found by reasoning or by a probe:
 
 Home node (under construction):
 
-- 13 of the 65 top-level runs of the home fail in the plain build and are listed with the
+- 10 of the 85 top-level runs of the home fail in the plain build and are listed with the
   symptom of their last diagnosis: requests refused after the home served them (random runs
-  at the small, mixed and minimum-pool sizes, H2, and the mid-traffic link reset at the mixed
-  size), evictions while a set has a free way, no I/O credit within the bound after an idle
-  link reset, two data poison events fewer than the model expects for bridge writes whose
-  poisoned data arrived in the cycle before a link reset, log records after a main reset, and
-  a protocol record lost among messages injected two cycles apart.
-- `home_rand_small` fails only in the instrumented build of `make coverage` (an I/O
-  read-snapshot refused after it was served), `home_rand_tag_reuse_default` fails only there,
-  and `home_link_reset_data_default` passes only there; the two builds start from different
-  random initial states.
-- `home_pipeline_abandon_2_small`, `home_evict_every_miss_oneway`, `home_h4_timeouts_default`
-  and `home_unique_timeout_unlist_default` left the list: the first two after the victim check
-  counted a request entering in the decide cycle and a request that gives up joined its
-  chain's tail at once, the last two after the reference model learned the timeouts of
-  *Mackerel home interface* (and the H4 test waited for its write's B before holding the line).
+  at the mixed and minimum-pool sizes, H2, and the mid-traffic link reset at the mixed size),
+  evictions while a set has a free way, no I/O credit within the bound after an idle link
+  reset, log records after a main reset, and protocol records lost among messages of several
+  ports that reach the registers in one cycle.
+- `home_rand_small`, `home_rand_backpressure_small`, `home_rand_tag_reuse_default` and
+  `home_reset_main_mid_small` pass in the plain build and stay listed: the first and third
+  fail in the instrumented build of `make coverage`, which starts from another random initial
+  state, and the other two failed until recently for causes that no change has explained.
 - The reference model accepts the memory read of an abandoned read within 16 cycles of a link
   reset. A read stuck behind a full memory read queue for longer would be reported, although
   the specification bounds it only with `mem_arready` high.
@@ -278,6 +273,19 @@ Home node (under construction):
   every one sets its status bit and counts within the bound, and all but one of them are lost
   records counted in `LOG_OVERFLOW`; the reference model expects every record and reports
   those bursts as ordering errors.
+- The specification does not say when the home judges whether a message is expected. The
+  ingress judges each message one cycle after it is at the port (a CPU data flit two cycles
+  after), against the home's state then and the messages ahead of it on its channel, so an
+  answer sent while the message waits in its queue does not change the verdict. Nor does it
+  say which of a bridge read and a bridge write with the same tag in one cycle is unexpected
+  (the home keeps the write), or whether a resend in the cycle of a credit grant matches it
+  (the home counts it).
+- A bridge resend at the port one cycle before its credit grant reached `io_txreq` was once
+  seen accepted and served (trackers full, the I/O reserve tracker free), and a later read
+  on another tag then never finished. The specification makes such a resend unexpected. This
+  showed in a draft of a test, and no committed run repeats it.
+- A resend with no credit grant takes no request credit, so a flood of them behind a waiting
+  request can overflow its lane queue, and those lost are not logged.
 - `home_ref`, the self-test of the home's reference model, fails since the coherence checker
   was changed for the random runs (snoop data held against the copy at the snoop, a store
   after SnpOnce kept as the latest value): six of its legal sequences (three kinds at both
