@@ -296,14 +296,14 @@ Home node (under construction):
   on the home; the synthesis cuts of the pipeline and the ingress did not finish (Yosys spent
   over 30 minutes in ABC on the hazard CAM, and the ingress's queues and refusal numbers are
   flop arrays over the 4,096-bit memory limit that should move behind the RAM wrapper).
-- Mutants: the home's table has 30 rows. Rows h014, h023 and h024 left it because their lines
-  were rewritten (the ingress's error slot and the refusal list), and h031 to h033 were drawn in
-  their place. The rows of the data buffer, egress, memory port and snoop unit (7 rows) run in
-  CI. Of the others, h007, h009, h021, h022 and h026 (pipeline) and h005 (tracker) were killed
-  in runs by hand; h006 and h010 (tracker) survive; h008 and h027 (pipeline) hang the
-  pipeline's unit bench, which has no cycle bound while it issues requests; h011, h012, h013,
-  h015 to h017, h025 and h028 to h032 have not been run since their units changed or at all;
-  h018 is waived by argument. The pipeline, tracker, ingress and register rows are therefore
-  not yet in CI.
+- Mutants: the home's table has 30 rows. Rows h014, h017, h023 and h024 left it because their
+  lines were rewritten (the ingress's error slot, its verdicts and the refusal list), and h031
+  to h034 were drawn in their place. The rows of the data buffer, egress, memory port and
+  snoop unit (7 rows) run in CI. Of the others, h007, h009, h021, h022 and h026 (pipeline),
+  h005 (tracker) and h013, h015, h016, h025, h031 and h034 (ingress) were killed in runs by
+  hand; h006 and h010 (tracker) and h032 (ingress) survive; h008 and h027 (pipeline) hang the
+  pipeline's unit bench, which has no cycle bound while it issues requests; h011, h012 and
+  h028 to h030 have not been run since their units changed or at all; h018 is waived by
+  argument. The pipeline, tracker, ingress and register rows are therefore not yet in CI.
 - Coverage of the home (lines 98.6%, branches 96.2% in `make coverage`) is printed but not yet
   held to the 90% targets, and the home's only formal proofs are those of its hazard CAM.
