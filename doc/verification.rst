@@ -315,6 +315,11 @@ Requirements and tests
    * - Error logged and interrupt within 16 cycles
      - Log records against the model, ``irq`` by F+16
      - ``top_fail_after_completed_*``, ``top_rand_errors_*``
+   * - Records of one type enter the log in event order
+     - Model matches each record to the earliest expected event of its type,
+       and the order tests pop the log after pairs and triples of events from
+       different sources
+     - ``top_protocol_order_*``, ``top_log_order_*``
    * - Drain and re-enable without reset
      - Register sequence under traffic
      - ``top_drain_reenable_*``, ``top_fail_after_completed_*``
