@@ -933,8 +933,8 @@ home's top level.
      - 100.0% (323/323)
      - 100.0% (112/112)
    * - Containment
-     - 95.3% (301/316)
-     - 99.0% (101/102)
+     - 94.2% (323/343)
+     - 100.0% (112/112)
    * - Registers
      - 100.0% (118/118)
      - 100.0% (53/53)
@@ -942,20 +942,17 @@ home's top level.
      - 100.0% (72/72)
      - 100.0% (40/40)
    * - Bridge total
-     - 99.1% (1,954/1,971)
-     - 99.6% (794/797)
+     - 98.9% (1,976/1,998)
+     - 99.8% (805/807)
    * - Home node
-     - 98.6% (2,817/2,856)
-     - 96.2% (937/974)
+     - 98.6% (2,923/2,964)
+     - 96.2% (974/1,012)
 
-The 15 containment lines that no run reaches are the bodies of three constant
-functions that build the source masks of the log lookups. They are evaluated at
-elaboration, so Verilator never counts them as executed. No cover point or
-directed test yet reaches the new cases in which a record is lost for want of a
-line lookup (two events on one lookup within two cycles). The containment branch
-that is not reached takes the stream of a read tracker for a protocol error of
-the fabric port, which needs an unexpected message naming a read tag inside the
-tracker range.
+The 20 containment lines that no run reaches are the bodies of four constant
+functions that build the source masks of the log lookups and of the log order.
+They are evaluated at elaboration, so Verilator never counts them as executed.
+No cover point or directed test yet reaches the new cases in which a record is
+lost for want of a line lookup (two events on one lookup within two cycles).
 
 Status
 ======

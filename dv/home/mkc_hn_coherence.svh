@@ -173,7 +173,10 @@ class mkc_hn_coherence;
 
   function void snoop_answered(int agent, longint line, mkc_chi_rxreq_e kind, bit shared, bit data);
     mkc_hn_coh_line entry = line_of(line);
-    if (entry.dirty[agent] && entry.state[agent] != COH_I && !data) begin
+    // SnpOnce leaves the line with the agent, which may store to it in the cycle the snoop
+    // arrives, so its answer is held against the dirty state of the snoop's arrival.
+    bit dirty = (kind == CHI_SNP_ONCE) ? entry.snoop_dirty[agent] : entry.dirty[agent];
+    if (dirty && entry.state[agent] != COH_I && !data) begin
       fail($sformatf("line 0x%0h: agent %0d answered a snoop without its dirty data", line, agent));
     end
     case (kind)

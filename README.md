@@ -159,9 +159,9 @@ Each figure names the make target that measured it.
 | reads, 16 random IDs, bursts of 1 to 8 lines, latency 60 to 100 | 0.9 lines per cycle | 0.951, slot lifetime 100.5 cycles | `make test` (`top_rd_throughput_default`) |
 | strict reads and writes in one stream at once | 0.66 lines per cycle each way | writes 0.700, reads 0.699 | `make test` (`top_mixed_throughput_default`) |
 | commit rate of the ordering engine with every completion present | 1 line per cycle | 1.000 at 8, 32, 64 and 128 write trackers | `make test` (`order_engine_*`) |
-| failing completion at the fabric port to `irq` | 16 cycles | 6 cycles, worst over every failing completion of the 39 runs that print it | `make test` (`RESULT irq_latency_max`) |
-| tests of both blocks | every run passes or is a listed known failure | 300 runs (unit, top level, home, system): in the plain build 284 pass and 16 are listed known failures (2 of the bridge, 14 of the home); in the instrumented build 284 pass and 16 are listed, because `home_rand_small` and `home_rand_tag_reuse_default` fail only there and `home_link_reset_data_default` passes only there | `make test`, `make coverage` (the runs of `make test`, instrumented) |
-| line and branch coverage of the bridge's RTL, exclusions with reasons | 90% each | lines 99.1% (1,954 of 1,971), branches 99.6% (794 of 797), 2 exclusions; per unit in *Mackerel-IOCU verification*, section "Coverage" | `make coverage` |
+| failing completion at the fabric port to `irq` | 16 cycles | 9 cycles, worst over every failing completion of the 52 runs that print it; 5 or less in every run but `top_protocol_order_pair_default` (8) and `_small` (9), whose completions are unexpected messages (counted as `ERR_PROTOCOL`, not as failing completions) | `make test` (`RESULT irq_latency_max`) |
+| tests of both blocks | every run passes or is a listed known failure | 345 runs (unit, top level, home, system): in the plain build 332 pass and 13 are listed known failures (2 of the bridge, 11 of the home); in the instrumented build 330 pass and 15 are listed, because `home_rand_backpressure_small` and `home_reset_main_mid_small` fail only there | `make test`, `make coverage` (the runs of `make test`, instrumented) |
+| line and branch coverage of the bridge's RTL, exclusions with reasons | 90% each | lines 98.9% (1,976 of 1,998), branches 99.8% (805 of 807), 2 exclusions; per unit in *Mackerel-IOCU verification*, section "Coverage" | `make coverage` |
 | cover points of the test plan | every one hit | 93 of 93 | `make coverage` |
 | properties proved at small sizes | every proof passes | 24 of 24 pass: ordering engine (age, fence, CAM, progress, line ownership), containment hold, top-level commit order and responses (BMC, depths 24, 15 and 17), tags, fabric credits and resend, the home's hazard CAM chains and victim rule (BMC, depths 12 and 13), with their cover runs; listed in *Mackerel-IOCU verification*, section "Formal proofs" | `make formal` |
 | one-line RTL faults of the bridge's mutant table, each run against its named test | 30, at most 2 waived | 31 rows (30 drawn, m035 added by hand): 30 killed, m013 proved equivalent by eqy, none waived |  `make mutants` |
@@ -182,7 +182,7 @@ Each figure names the make target that measured it.
 | layout of the other four cuts | the same | no result; see known issues | `make pnr` |
 | synthesized netlist of the small configuration against the top-level testbench in Verilator | passes | `top_rand_small` passed before the containment and fabric port rework; not re-run | `make pnr` (`dv/gate/run.sh`) |
 | home: one request per cycle into the pipeline over random sets, no eviction, with every update write | 1 per cycle | 1.000 at every seed run (`home_pipeline_h5_throughput_default`, `_2_default`, deepest bank queue 4 and 5 of 12); 1.000 at the home top level | `make test` (`home_pipeline_h5_throughput_*`, `home_h5_alloc_rate_default`) |
-| home: the home's top-level runs | every run passes | 65 runs: 52 pass in the plain build (every directed flow, eviction, victim, H1, H3, H4, H5, register, memory error, poison, timeout and irq run, the link reset sweeps, and random runs at the default, small, one-way and large sizes), the others fail and are listed | `make test` (`home_*`) |
+| home: the home's top-level runs | every run passes | 85 runs: 75 pass in the plain build (every directed flow, eviction, victim, H1, H3, H4, H5, register, memory error, poison, timeout, irq and unexpected-message run, the link reset sweeps and data runs, and random runs at the default, small, one-way and large sizes), the others fail and are listed | `make test` (`home_*`) |
 | system: bridge and eight homes | 0.9 lines per cycle of strict writes, with and without CPU copies, and of reads | strict writes without CPU copies 1.000, with every line held by an agent 0.991, reads over 16 IDs 0.998; the producer-consumer and error runs pass with the CPU observer checking. The write figure above the bridge's own 0.918 has not been cross-checked against the bridge bench | `make test` (`system_*`) |
 
 ## Known issues
@@ -259,10 +259,9 @@ Home node (under construction):
   evictions while a set has a free way, no I/O credit within the bound after an idle link
   reset, log records after a main reset, and protocol records lost among messages of several
   ports that reach the registers in one cycle.
-- `home_rand_small`, `home_rand_backpressure_small`, `home_rand_tag_reuse_default` and
-  `home_reset_main_mid_small` pass in the plain build and stay listed: the first and third
+- `home_rand_backpressure_small` and `home_reset_main_mid_small` pass in the plain build and
   fail in the instrumented build of `make coverage`, which starts from another random initial
-  state, and the other two failed until recently for causes that no change has explained.
+  state.
 - The reference model accepts the memory read of an abandoned read within 16 cycles of a link
   reset. A read stuck behind a full memory read queue for longer would be reported, although
   the specification bounds it only with `mem_arready` high.
