@@ -126,8 +126,8 @@ The test command, which CI runs through `.ci/run`:
 make lint test elab coverage formal mutants
 ```
 
-A clean clone took 1,502 s through `.ci/run` on 8 cores in its last run (lint 321 s and
-elab 443 s beside the instrumented tests 930 s, formal 109 s, mutants 452 s).
+A clean clone took 2,209 s through `.ci/run` on 8 cores in its last run (lint 477 s and
+elab 637 s beside the instrumented tests 1,412 s, formal 128 s, mutants 656 s).
 
 | target | what it does | where |
 |---|---|---|
