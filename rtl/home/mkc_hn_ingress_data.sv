@@ -62,6 +62,18 @@ module mkc_hn_ingress_data
     return (port == IO) ? IO_PORT : mkc_hn_port_t'(port);
   endfunction
 
+  // Tracker a flit writes: named by snoop data, looked up from the tag for other data.
+  function automatic logic [FLAT_W-1:0] flat_of(logic snoop, mkc_hn_id_t id,
+                                                logic [FLAT_W-1:0] index);
+    if (!snoop) begin
+      return index;
+    end
+    if (!mkc_hn_in_known(id, HOME_TRACKERS, IO_WRITE_TRACKERS, EVICT_TRACKERS)) begin
+      return '0;
+    end
+    return FLAT_W'(mkc_hn_flat(mkc_hn_tracker_t'(id), HOME_TRACKERS, IO_WRITE_TRACKERS));
+  endfunction
+
   // a flit on its way to its verdict
   typedef struct packed {
     logic              valid;
@@ -177,18 +189,10 @@ module mkc_hn_ingress_data
     assign port           = number_of(p);
     assign target_named[p] = mkc_hn_tracker_t'(header.id);
 
-    always_comb begin
-      if (header.snoop) begin
-        target_known[p] = mkc_hn_in_known(header.id, HOME_TRACKERS, IO_WRITE_TRACKERS,
-                                         EVICT_TRACKERS);
-        target_flat[p]  = target_known[p] ?
-                         FLAT_W'(mkc_hn_flat(target_named[p], HOME_TRACKERS, IO_WRITE_TRACKERS)) :
-                         '0;
-      end else begin
-        target_known[p] = ~header.id[TAG_W];
-        target_flat[p]  = checked[p].index;
-      end
-    end
+    assign target_known[p] = header.snoop ?
+                             mkc_hn_in_known(header.id, HOME_TRACKERS, IO_WRITE_TRACKERS,
+                                             EVICT_TRACKERS) : ~header.id[TAG_W];
+    assign target_flat[p]  = flat_of(header.snoop, header.id, checked[p].index);
 
     assign hit = status[target_flat[p]];
     assign unused_flags = hit.answered ^ hit.ack_expected;
@@ -293,18 +297,10 @@ module mkc_hn_ingress_data
 
     assign named = mkc_hn_tracker_t'(head[p].id);
 
-    always_comb begin
-      if (head[p].snoop) begin
-        head_flat[p] = mkc_hn_in_known(head[p].id, HOME_TRACKERS, IO_WRITE_TRACKERS,
-                                         EVICT_TRACKERS) ?
-                         FLAT_W'(mkc_hn_flat(named, HOME_TRACKERS, IO_WRITE_TRACKERS)) : '0;
-        head_id[p]   = named;
-      end else begin
-        head_flat[p] = head_index[p];
-        head_id[p]   = mkc_hn_in_identity(int'(head_index[p]), HOME_TRACKERS,
-                                            IO_WRITE_TRACKERS);
-      end
-    end
+    assign head_flat[p] = flat_of(head[p].snoop, head[p].id, head_index[p]);
+    assign head_id[p]   = head[p].snoop ? named :
+                          mkc_hn_in_identity(int'(head_index[p]), HOME_TRACKERS,
+                                             IO_WRITE_TRACKERS);
 
     assign ready[p] = head_marked[p] & ~head_skip[p] & ~flush[p];
   end
