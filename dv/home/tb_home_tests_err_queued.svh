@@ -196,14 +196,7 @@ task automatic queued_round_begin(string name);
   queued_name   = name;
   queued_events = 0;
   queued_port_events.delete();
-  for (int waited = 0; !rx_credits_full() && !test_done; waited++) begin
-    if (waited == WAIT_LIMIT) begin
-      mkc_hn_tb_error($sformatf(
-                      "%s: the home did not give back every rx credit before the round", name));
-      break;
-    end
-    @(posedge clk);
-  end
+  wait_rx_credits(name);
   clear_interrupts();
   apb_read(REG_INT_STATUS, status, slverr);
   expect_true(status == 0, $sformatf("%s: INT_STATUS 0x%08h before the round", name, status));

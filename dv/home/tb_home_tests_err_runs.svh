@@ -633,16 +633,6 @@ task automatic close_setups(string name);
   end
 endtask
 
-task automatic wait_rx_credits(string name);
-  for (int waited = 0; !rx_credits_full() && !test_done; waited++) begin
-    if (waited == WAIT_LIMIT) begin
-      mkc_hn_tb_error($sformatf("%s: the home did not return every rx credit", name));
-      return;
-    end
-    @(posedge clk);
-  end
-endtask
-
 // ROUND
 // Every channel of the plan carries its run back to back from one cycle, with all its credits
 // available. With L the cycle of the last message, an INT_CLEAR in cycle L+17 must leave

@@ -390,6 +390,16 @@ function automatic bit rx_credits_full();
   return 1;
 endfunction
 
+task automatic wait_rx_credits(string name);
+  for (int waited = 0; !rx_credits_full() && !test_done; waited++) begin
+    if (waited == WAIT_LIMIT) begin
+      mkc_hn_tb_error($sformatf("%s: the home did not return every rx credit", name));
+      return;
+    end
+    @(posedge clk);
+  end
+endtask
+
 task automatic error_burst_round(int length);
   logic [31:0]     counter_before;
   logic [31:0]     counter_after;
