@@ -945,8 +945,8 @@ home's top level.
      - 98.9% (1,976/1,998)
      - 99.8% (805/807)
    * - Home node
-     - 98.6% (2,923/2,964)
-     - 96.2% (974/1,012)
+     - 98.5% (2,911/2,956)
+     - 96.0% (972/1,012)
 
 The 20 containment lines that no run reaches are the bodies of four constant
 functions that build the source masks of the log lookups and of the log order.

@@ -126,8 +126,8 @@ The test command, which CI runs through `.ci/run`:
 make lint test elab coverage formal mutants
 ```
 
-A clean clone took 2,209 s through `.ci/run` on 8 cores in its last run (lint 477 s and
-elab 637 s beside the instrumented tests 1,412 s, formal 128 s, mutants 656 s).
+A clean clone took 2,218 s through `.ci/run` on 8 cores in its last run (lint 462 s and
+elab 613 s beside the instrumented tests 1,336 s, formal 122 s, mutants 749 s).
 
 | target | what it does | where |
 |---|---|---|
@@ -304,5 +304,5 @@ Home node (under construction):
   pipeline's unit bench, which has no cycle bound while it issues requests; h011, h012 and
   h028 to h030 have not been run since their units changed or at all; h018 is waived by
   argument. The pipeline, tracker, ingress and register rows are therefore not yet in CI.
-- Coverage of the home (lines 98.6%, branches 96.2% in `make coverage`) is printed but not yet
+- Coverage of the home (lines 98.5%, branches 96.0% in `make coverage`) is printed but not yet
   held to the 90% targets, and the home's only formal proofs are those of its hazard CAM.
