@@ -242,13 +242,13 @@ each source, alternating between the two. The FIFOs hold burst indices and
 are sized ``NUM_RD_TRACKERS``, so they cannot overflow.
 
 Bursts of one ARID are released in acceptance order. The read tracker returns
-them in that order and holds each read tag until its beats have left, so a
-burst released ahead of an older one of its ID could take every tag and
-starve it. Each burst records the youngest unreleased burst of its ID (a tail
-bit and a predecessor, matched from next-cycle state). A fenced burst waits
-for its predecessor's release, and a relaxed or ``err`` burst whose
-predecessor is on the fence path joins the strict FIFO with an empty fence
-instead of the relaxed FIFO.
+them in that order and holds each read tag until its last beat has been read
+out of the read buffer, so a burst released ahead of an older one of its ID
+could take every tag and starve it. Each burst records the youngest unreleased
+burst of its ID (a tail bit and a predecessor, matched from next-cycle state).
+A fenced burst waits for its predecessor's release, and a relaxed or ``err``
+burst whose predecessor is on the fence path joins the strict FIFO with an
+empty fence instead of the relaxed FIFO.
 
 The write-burst counts are kept where the AW leaves the front end's skid
 buffer. Each AR in its own skid buffer counts the older AWs still held there,
@@ -343,14 +343,14 @@ retired, so the stream stays busy while the B waits for BREADY.
 Read tracker and return reorder
 ===============================
 
-Each read tag runs through WAIT (blocked or waiting to send), SENT, RETRY,
-DATA (flits arriving) and DONE (every row in the buffer), and is then held
-until its R beats have left. ``rt_fp_req_vec`` is allocated, not sent and not
-blocked. Flits of a line may arrive in either order, at most one per cycle, and
-each is written into the read buffer with SECDED in the cycle it arrives or
-the next. Status and poison are kept per row. The last flit of a line raises
-``rt_oe_release`` and, for a bad status or poison, one ``ERR_RD_DATA`` or
-``ERR_RD_POISON`` record.
+Each read tag runs through WAIT (blocked or waiting to send), SENT, RETRY, DATA
+(flits arriving) and DONE (every row in the buffer), and is then held until its
+last beat has been read out of the read buffer. ``rt_fp_req_vec`` is allocated,
+not sent and not blocked. Flits of a line may arrive in either order, at most
+one per cycle, and each is written into the read buffer with SECDED in the
+cycle it arrives or the next. Status and poison are kept per row. The last flit
+of a line raises ``rt_oe_release`` and, for a bad status or poison, one
+``ERR_RD_DATA`` or ``ERR_RD_POISON`` record.
 
 The read burst table keeps the lines of each burst in op order and the bursts
 of each ID in AR order, with the same ID CAM scheme as the write side. Each
@@ -361,12 +361,14 @@ and sends the beat. Beats of different IDs interleave. The output FIFO is
 credited, so order holds under RREADY backpressure. A double-bit error on read
 is reported as ``ERR_RBUF_DED`` and a correction as ``EVT_RBUF_SEC``.
 
-A tag is freed when its last R beat has left and it has released the CAM. A
-timed-out tag returns SLVERR beats and keeps its slot until its late data has
-arrived. A tag is armed for its timeout at allocation (``rt_cu_ready``) and
-watched in WAIT as well. A timeout there cancels the request, and once the tag
-is unblocked it releases the CAM through ``rt_oe_release`` in a cycle without a
-last flit, then waits for its beats to leave like any other tag.
+A tag is freed after its last data flit, even while some of its R beats still
+wait for RREADY. It leaves DONE once its last beat has been read out of the
+read buffer, by which time it has released the CAM. A timed-out tag returns
+SLVERR beats and keeps its slot until its late data has arrived. A tag is armed
+for its timeout at allocation (``rt_cu_ready``) and watched in WAIT as well. A
+timeout there cancels the request, and once the tag is unblocked it releases
+the CAM through ``rt_oe_release`` in a cycle without a last flit, then waits
+for its last beat to be read out like any other tag.
 
 Fabric port
 ===========

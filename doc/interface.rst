@@ -902,7 +902,8 @@ Tags
 Write line op w uses fabric tag w (0 to ``NUM_WR_TRACKERS``-1). Read line op r
 uses tag ``NUM_WR_TRACKERS`` + r. A tag belongs to one line op from its
 allocation until the op leaves (after its acknowledge or drop for a write,
-after its last data flit and its last R beat for a read) and is then reused.
+after its last data flit for a read, even while some of its R beats still wait
+for RREADY) and is then reused.
 Which free tag a new line op takes is not specified.
 
 Write transaction

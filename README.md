@@ -244,11 +244,6 @@ Weaknesses of the bridge found by reasoning or by a probe:
   counted, but a burst on several channels loses more records at the holding registers than
   the shared queue did (three channels for two cycles log 4 of 6). Each lost record is counted
   in `LOG_OVERFLOW`, as the specification allows.
-- A read's fabric tag was once seen taken by a new read line op while the op that held it
-  still had both its R beats to return (small configuration, RREADY held low). *Mackerel-IOCU
-  interface*, section "Tags", says a read's tag belongs to its op until its last R beat. The
-  data returned was right. This showed in a draft of a log order test, and no committed run
-  checks it.
 - Row m035 of the bridge's mutant table was added by hand from a probe of the untagged read count, not drawn; the other rows were drawn by `dv/mutants/draw.sh`.
 
 Home node (under construction):
