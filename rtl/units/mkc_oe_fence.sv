@@ -296,7 +296,7 @@ module mkc_oe_fence
 
   // ORDER BY ID
   // rt returns the bursts of one AXI ID in acceptance order and holds each read tag until its
-  // beats have left, and fe splits the bursts one after the other in release order. A burst
+  // last beat is read out, and fe splits the bursts one after the other in release order. A burst
   // released ahead of an older one of its ID could therefore take every tag and starve it, so
   // each burst in the fence queue waits until the older burst of its ID has been released. The
   // relaxed FIFO never waits, so an unfenced burst joins the strict FIFO when the youngest
