@@ -105,8 +105,9 @@ formal:
 
 # MUTANTS
 # One-line faults from dv/mutants/table.tsv and dv/mutants/home_table.tsv, each applied
-# to a copy of the tree. The home's rows run for the units in dv/mutants/home_units.list.
-# The two blocks run at once, and their reports are printed in turn.
+# to a copy of the tree. Every row of both tables runs, and a survivor counts as
+# equivalent only if its eqy proof passes in the same run. The two blocks run at once,
+# and their reports are printed in turn.
 MUTANT_BLOCKS ?= bridge home
 mutants:
 	@mkdir -p $(BUILD)/mutants; \
@@ -117,14 +118,8 @@ mutants:
 	    > $$report.bridge 2>&1 & \
 	fi; \
 	if [[ " $(MUTANT_BLOCKS) " == *" home "* ]]; then \
-	  units=$$(grep -v '^#' dv/mutants/home_units.list | paste -sd, -); \
-	  if [[ -z $$units ]]; then \
-	    echo "mutants home: no unit listed in dv/mutants/home_units.list" > $$report.home; \
-	    echo 0 > $$report.home.status; \
-	  else \
-	    { BUILD=$(abspath $(BUILD)) dv/mutants/run.sh --block home --units $$units $(HOME_MUTANT_ARGS); \
-	      echo $$? > $$report.home.status; } > $$report.home 2>&1 & \
-	  fi; \
+	  { BUILD=$(abspath $(BUILD)) dv/mutants/run.sh --block home $(HOME_MUTANT_ARGS); \
+	    echo $$? > $$report.home.status; } > $$report.home 2>&1 & \
 	fi; \
 	wait; \
 	status=0; \
@@ -136,7 +131,8 @@ mutants:
 	exit $$status
 
 # EQUIVALENCE
-# The eqy proofs that mutant rows cannot change the design's behaviour, outside CI.
+# The eqy proofs of the rows in dv/mutants/equivalent.tsv and home_equivalent.tsv on
+# their own; make mutants runs them as well.
 equiv:
 	BUILD=$(abspath $(BUILD)) dv/mutants/equiv.sh
 

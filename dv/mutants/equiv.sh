@@ -2,7 +2,6 @@
 # Proves mutant rows equivalent to the design with eqy, one proof per file in dv/mutants/equiv/.
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
-table=$root/dv/mutants/table.tsv
 build=${BUILD:-$root/build}/equiv
 jobs=${JOBS:-2}
 ids=("$@")
@@ -19,7 +18,13 @@ fi
 status=0
 for id in "${ids[@]}"; do
   proof=$root/dv/mutants/equiv/$id.eqy
-  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  # A row of the home's table is read against the home's file list.
+  row="" filelist=""
+  for block in table:mkc_iocu home_table:mkc_home; do
+    row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/dv/mutants/${block%%:*}.tsv")
+    filelist=$root/rtl/${block#*:}.f
+    [[ -z $row ]] || break
+  done
   if [[ ! -f $proof || -z $row ]]; then
     echo "FAIL equiv_$id (no proof file or no table row)"
     status=1
@@ -48,8 +53,8 @@ PY
     status=1
     continue
   fi
-  grep -v '^#' "$root/rtl/mkc_iocu.f" | sed "s|^|$root/|" > "$work/gold.f"
-  grep -v '^#' "$root/rtl/mkc_iocu.f" | sed "s|^|$work/gate/|" > "$work/gate.f"
+  grep -v '^#' "$filelist" | sed "s|^|$root/|" > "$work/gold.f"
+  grep -v '^#' "$filelist" | sed "s|^|$work/gate/|" > "$work/gate.f"
   cp "$proof" "$work/$id.eqy"
 
   # PROOF

@@ -131,17 +131,27 @@ if (( ${#waived[@]} > 2 )); then
 fi
 
 # EQUIVALENT ROWS
-# A survivor proved equivalent by the eqy proof its row names (make equiv) is no waiver.
+# A survivor counts as equivalent only if the eqy proof its row names passes in this
+# run. The proofs run beside the copies and are read before the results.
+declare -A proof_of=()
 declare -A proved=()
 if [[ -f $equivalent ]]; then
   while IFS=$'\t' read -r id proof; do
     [[ -z $id || $id == id || $id == \#* ]] && continue
-    if [[ ! -f $root/$proof ]]; then
+    [[ " $(echo $selected) " == *" $id "* ]] || continue
+    if [[ ! -f $root/$proof || $proof != dv/mutants/equiv/$id.eqy ]]; then
       echo "FAIL mutants: equivalence proof $proof of $id is missing"
       exit 1
     fi
-    proved[$id]=$proof
+    proof_of[$id]=$proof
   done < "$equivalent"
+fi
+equiv_log=$build/equiv.log
+: > "$equiv_log"
+equiv_pid=""
+if (( ${#proof_of[@]} > 0 )); then
+  JOBS=2 "$root/dv/mutants/equiv.sh" "${!proof_of[@]}" > "$equiv_log" 2>&1 &
+  equiv_pid=$!
 fi
 
 # BASELINE
@@ -260,8 +270,17 @@ for id in $ordered; do
 done | xargs -0 -n 2 -P "$jobs" bash -c 'run_mutant "$5" "$6" "$1" "$2" "$3" "$4"' _ \
   "$root" "$table" "$build" "$base_failed"
 
+# PROOFS
+if [[ -n $equiv_pid ]]; then
+  wait "$equiv_pid"
+  cat "$equiv_log"
+  for id in "${!proof_of[@]}"; do
+    grep -qx "PASS equiv_$id" "$equiv_log" && proved[$id]=${proof_of[$id]}
+  done
+fi
+
 # RESULTS
-killed=0; survived=0; nobuild=0; gone=0; errors=0; unwaived=0
+killed=0; survived=0; nobuild=0; gone=0; errors=0; unwaived=0; equivalent=0; excused=0
 declare -A status_of=()
 for id in $selected; do
   if [[ ! -f $build/$id/verdict ]]; then
@@ -271,13 +290,20 @@ for id in $selected; do
   fi
   IFS=$'\t' read -r _ status detail < "$build/$id/verdict"
   case $status in
-    killed) killed=$((killed + 1)) ;;
+    killed)
+      killed=$((killed + 1))
+      if [[ -n ${proved[$id]:-} ]]; then
+        echo "$id is killed although its proof ${proved[$id]} passed"
+        errors=$((errors + 1))
+      fi ;;
     survived)
       survived=$((survived + 1))
       if [[ -n ${proved[$id]:-} ]]; then
         detail+=" (proved equivalent: ${proved[$id]})"
+        equivalent=$((equivalent + 1))
       elif [[ -n ${waived[$id]:-} ]]; then
         detail+=" (waived: ${waived[$id]})"
+        excused=$((excused + 1))
       else
         unwaived=$((unwaived + 1))
       fi ;;
@@ -301,24 +327,25 @@ awk -F'\t' -v OFS='\t' 'NR == FNR { status[$1] = $2; next }
   > "$build/table.tsv"
 echo "statuses written to $build/table.tsv"
 
-echo "mutants: $killed killed, $survived survived, $nobuild no-build, $gone line gone"
+rows=$(echo $selected | wc -w)
+echo "mutants $block: $rows rows, $killed killed, $survived survived ($equivalent proved equivalent, $excused waived), $nobuild no-build, $gone line gone"
 if [[ -n $base_failed ]]; then
-  echo "FAIL mutants: baseline runs do not pass:$base_failed (see $build/base.log)"
+  echo "FAIL mutants $block: baseline runs do not pass:$base_failed (see $build/base.log)"
 fi
 if (( errors > 0 )); then
-  echo "FAIL mutants: $errors could not be run"
+  echo "FAIL mutants $block: $errors could not be run or contradict their proof"
 fi
 if (( unwaived > 0 )); then
-  echo "FAIL mutants: $unwaived survivors without a waiver"
+  echo "FAIL mutants $block: $unwaived survivors neither proved equivalent nor waived"
 fi
 if (( gone > 0 )); then
-  echo "FAIL mutants: $gone rows whose line is gone, to be removed from the table"
+  echo "FAIL mutants $block: $gone rows whose line is gone"
 fi
 if (( nobuild > 0 )); then
-  echo "FAIL mutants: $nobuild rows that do not build, to be removed from the table"
+  echo "FAIL mutants $block: $nobuild rows that do not build"
 fi
 if (( errors == 0 && unwaived == 0 && gone == 0 && nobuild == 0 )) && [[ -z $base_failed ]]; then
-  echo "PASS mutants: $killed killed, ${#proved[@]} proved equivalent, ${#waived[@]} waived"
+  echo "PASS mutants $block: $rows rows, $killed killed, $equivalent proved equivalent, $excused waived"
 else
   exit 1
 fi
