@@ -25,6 +25,8 @@ module tb_home_pipeline
   // within this many cycles of progress (cycles with room for snoops) may be seen as it was.
   localparam longint CHANGE_WINDOW = 6;
 
+  localparam int LONG_DELAY = 200;  // longest delay of a transaction that runs long
+
   typedef enum int {
     TK_FREE,
     TK_TAKEN,      // taken by the pipeline, allocation not yet seen
@@ -97,6 +99,7 @@ module tb_home_pipeline
   int          p_fail;           // percent of allocating requests that end without the line
   int          tag_pool;         // tags per set in use
   int          drain_limit;
+  int          watchdog;         // cycles with work open and nothing taken or freed
   int          warmup;           // throughput cycles before the measurement
   int          measure;          // throughput cycles measured
 
@@ -116,6 +119,8 @@ module tb_home_pipeline
   int          forwards = 0;       // lookups merged with a queued write
   int          full_holds = 0;     // cycles a lookup waited for a full bank queue
   longint      progress = 0;
+  longint      moved_at = 0;       // last cycle a request was taken or a tracker freed
+  longint      longest_quiet = 0;
   mkc_line_addr_t last_line;
   longint      last_taken_at = -10;
   int          overtakes = 0;      // requests passed by a later one on their line
@@ -419,7 +424,7 @@ module tb_home_pipeline
   endfunction
 
   function automatic longint delay();
-    if ($urandom_range(99) < p_long) return longint'($urandom_range(40, 200));
+    if ($urandom_range(99) < p_long) return longint'($urandom_range(40, LONG_DELAY));
     return longint'($urandom_range(0, lat_max));
   endfunction
 
@@ -711,8 +716,43 @@ module tb_home_pipeline
           tk_state[t] = TK_FREE;
         end
       end
+
+      check_watchdog();
     end
   end
+
+  // WATCHDOG
+  // Work is open while the filter clears, a request is due or offered, an update is queued or
+  // a tracker is busy. Every transaction ends in a free and the number of requests is fixed,
+  // so a run that takes and frees nothing for the bound is stuck and is ended here.
+  function automatic logic work_open();
+    if (!pl_in_init_done_q || issued < requests || in_pl_request_q.valid) return 1'b1;
+    if (write_fifo.size() != 0) return 1'b1;
+    for (int t = 0; t < int'(N); t++) begin
+      if (tk_state[t] != TK_FREE) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic dump_open();
+    for (int t = 0; t < int'(N); t++) begin
+      if (tk_state[t] != TK_FREE && errors < 40) begin
+        $display("  tracker %0d state %s line %h op %s", t, tk_state[t].name(), tk_line[t],
+                 tk_op[t].name());
+      end
+    end
+  endtask
+
+  task automatic check_watchdog();
+    if (taken_now || tk_all_free != '0 || !work_open()) moved_at = cycle;
+    if (cycle - moved_at > longest_quiet) longest_quiet = cycle - moved_at;
+    if (cycle - moved_at > longint'(watchdog)) begin
+      fail($sformatf("watchdog: no request taken and no tracker freed for %0d cycles", watchdog));
+      dump_open();
+      $display("TEST FAILED with %0d errors, the pipeline is stuck", errors);
+      $fatal(1, "pipeline watchdog");
+    end
+  endtask
 
   // A request may give up only when its set has no free way and either no victim or no free
   // eviction tracker (design review H1).
@@ -1433,6 +1473,7 @@ module tb_home_pipeline
     stall_left    = 0;
     last_line     = '1;
     last_taken_at = -10;
+    moved_at      = cycle;
   endtask
 
   task automatic wait_clear();
@@ -1517,6 +1558,11 @@ module tb_home_pipeline
       p_long    = 0;
       lat_max   = 3;
     end
+    // Four times the filter clear, the allocation bound and a long transaction with its write
+    // and free. The eviction that a victim's requester waits for ends in a free of its own.
+    if (!$value$plusargs("watchdog=%d", watchdog)) begin
+      watchdog = 4 * (int'(SF_SETS) / 4 + 64 + LONG_DELAY + 2 * lat_max);
+    end
 
     model_reset();
 
@@ -1564,12 +1610,7 @@ module tb_home_pipeline
       begin
         repeat (drain_limit) @(posedge clk);
         fail("transactions still open after the drain limit, the pipeline is stuck");
-        for (int t = 0; t < int'(N); t++) begin
-          if (tk_state[t] != TK_FREE && errors < 40) begin
-            $display("  tracker %0d state %s line %h op %s", t, tk_state[t].name(), tk_line[t],
-                     tk_op[t].name());
-          end
-        end
+        dump_open();
       end
     join_any
     disable fork;
@@ -1580,6 +1621,7 @@ module tb_home_pipeline
              back_to_back, overtakes, give_ups_way, give_ups_evict, snoops);
     $display("RESULT forwards=%0d full_holds=%0d stall_cycles=%0d late_ways=%0d late_victims=%0d",
              forwards, full_holds, stall_cycles, higher_ways, late_victims);
+    $display("RESULT cycles=%0d longest_quiet=%0d watchdog=%0d", cycle, longest_quiet, watchdog);
 
     // what each run is there to reach
     if (loads == 0) fail("no load was checked");
