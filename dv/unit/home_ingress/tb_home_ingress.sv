@@ -1398,6 +1398,8 @@ module tb_home_ingress
     end
   endtask
 
+  `include "dv/unit/home_ingress/tb_home_ingress_link.svh"
+
   // PER CYCLE
   bit started;
   int unsigned init_at;
@@ -1586,6 +1588,7 @@ module tb_home_ingress
       #1;
       link_reset_events();
       observe();
+      link_return_check();
       if (link_down && io_link_rst_n && abort_seen && first_credit_cycle != 0 &&
           lane_credits[WR_LANE] > 0 && lane_credits[RD_LANE] > 0) begin
         link_down = 1'b0;
@@ -1656,6 +1659,7 @@ module tb_home_ingress
     end
     $display("RESULT accepted %0d resent %0d retries %0d acknowledges %0d flits %0d snoop flits %0d dropped lines %0d",
              accepted, resent, retries, acks_applied, flits_written, snoop_written, drops_seen);
+    link_return_report();
     $display("RESULT link resets %0d main resets %0d poison events %0d", link_resets, main_resets,
              poison_seen);
     $display("RESULT stray flits %0d, longest event delay %0d cycles", strays_sent, latency_max);
