@@ -895,8 +895,9 @@ Make targets
      - The SymbiYosys proofs listed above
    * - ``mutants``
      - CI
-     - Thirty one-line RTL faults from a committed table, each run against
-       the test that catches it
+     - Every row of the bridge's and the home's one-line RTL fault tables,
+       each run against the tests its row names, and the eqy proofs of the
+       rows that are equivalent to the design
 
 When ``test`` and ``coverage`` are given together, the tests run once,
 instrumented, inside ``coverage``, with the same PASS and FAIL lines.

@@ -136,15 +136,15 @@ elab 613 s beside the instrumented tests 1,336 s, formal 122 s, mutants 749 s).
 | `make elab` | Yosys reads both blocks through slang and checks for latches, loops and drivers | CI |
 | `make coverage` | the runs of `make test` with Verilator line and user coverage, then line and branch figures per unit and every cover point of `dv/coverage/cover_points.list` | CI |
 | `make formal` | the SymbiYosys proofs of *Mackerel-IOCU verification*, section "Formal proofs" | CI |
-| `make mutants` | the one-line faults (deliberate test bugs) of `dv/mutants/table.tsv` and of `dv/mutants/home_table.tsv` for the units listed in `dv/mutants/home_units.list`, each applied to a copy of the tree and run against the test its row names | CI |
+| `make mutants` | every row of the one-line fault tables (deliberate test bugs) `dv/mutants/table.tsv` and `dv/mutants/home_table.tsv`, each applied to a copy of the tree and run against the tests its row names, and the eqy proofs of the rows listed as equivalent; prints each table's counts | CI |
 | `make model` | the rumur protocol models of both blocks | outside CI |
-| `make equiv` | the eqy proofs that mutant rows are equivalent to the design | outside CI |
+| `make equiv` | the eqy proofs that mutant rows are equivalent to the design, on their own (`make mutants` runs them too) | outside CI |
 | `make synth` | the default bridge through Yosys with the ASAP7 libraries, timed at 333 MHz | outside CI |
 | `make pnr` | the layout cuts of *Mackerel-IOCU design*, section "Layout", through the OpenROAD flow, their report, and the gate-level checks of `dv/gate` | outside CI |
 
 When `test` and `coverage` are given together, the tests run once, instrumented, inside
 `coverage`. `TESTS=<regex> make test` runs a subset, and `MUTANT_ARGS='--units frontend'
-make mutants` one unit's rows. After RTL edits, `dv/mutants/run.sh --relocate` moves the
+make mutants` one unit's rows (`HOME_MUTANT_ARGS` for the home's table). After RTL edits, `dv/mutants/run.sh --relocate` moves the
 line numbers of rows whose text has moved. Build products go to `build/`. `make synth` and
 `make pnr` need the OpenROAD flow in `$FLOW_HOME`.
 
