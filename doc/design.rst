@@ -1175,7 +1175,7 @@ cut has a placement density of 0.60.
      - 256 bits, 24 read trackers, 4 streams
      - 29,123
      - 40%
-     - no
+     - yes
    * - ``fabric_port_default``
      - ``mkc_fabric_port``
      - the default configuration
@@ -1206,7 +1206,7 @@ room for on its edge, and it gets a larger die.
 The whole block at the small size (97,229 cells) is too large to lay out, so
 ``make pnr`` synthesizes it only, for the gate-level checks. No layout covers
 the ordering engine at its default 64 write and 96 read trackers and 32
-streams (126,000 to 143,000 cells). Until the other four cuts have a result,
+streams (126,000 to 143,000 cells). Until the other three cuts have a result,
 the paths of their units are timed only before placement, by ``make synth``
 of the default design.
 
@@ -1256,37 +1256,45 @@ routed, extracted design.
 
 .. list-table::
    :header-rows: 1
-   :widths: 31 23 23 23
+   :widths: 24 19 19 19 19
 
    * - Figure
      - ``order_16x24x4``
      - ``wr_tracker_32x8``
+     - ``rd_tracker_24x4``
      - ``regs_default``
    * - Cells
      - 37,850
      - 19,023
+     - 32,573
      - 8,138
    * - Area (um2)
      - 5,589
      - 2,451
+     - 5,553
      - 905
    * - Utilization
      - 42.2%
      - 41.4%
+     - 42.6%
      - 18.6%
    * - Worst setup slack, WC
      - +0.406 ns
      - +0.991 ns
+     - +0.983 ns
      - +1.282 ns
    * - Worst hold slack, WC
      - +0.063 ns
      - +0.037 ns
+     - +0.067 ns
      - +0.041 ns
    * - Worst setup slack, BC
      - +1.442 ns
      - +1.441 ns
+     - +1.561 ns
      - +1.565 ns
    * - Worst hold slack, BC
+     - +0.037 ns
      - +0.037 ns
      - +0.037 ns
      - +0.037 ns
@@ -1294,17 +1302,21 @@ routed, extracted design.
      - 0
      - 0
      - 0
+     - 0
    * - Unrouted nets
      - 0
      - 0
      - 0
+     - 0
 
-Three cuts have a result. The front-end cut has run three times without one:
+Four cuts have a result. The front-end cut has run three times without one:
 the first run stopped in floorplan, and the second and third were stopped in
 detail routing. After global routing, with estimated wires, its worst setup
-slack at WC was +1.109 ns. The read tracker cut was stopped in its first
-detail routing iteration, with +0.924 ns after global routing. The fabric
-port and containment cuts have not been run.
+slack at WC was +1.109 ns. The fabric port and containment cuts have not been
+run.
+
+Detail routing of the read tracker took 42 minutes and peaked at 11.7 GB on
+four threads.
 
 The write tracker and register cuts were laid out side by side on four
 threads each. Detail routing of the write tracker took 44 minutes and peaked
