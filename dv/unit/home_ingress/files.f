@@ -1,3 +1,4 @@
++incdir+dv/unit/home_ingress
 rtl/common/mkc_fabric_pkg.sv
 rtl/common/mkc_find_first.sv
 rtl/common/mkc_rr_arbiter.sv

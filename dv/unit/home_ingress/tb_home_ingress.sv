@@ -1457,6 +1457,8 @@ module tb_home_ingress
     end
   endtask
 
+  `include "tb_home_ingress_tag_reuse.svh"
+
   initial begin
     int unsigned seed;
     int unsigned next_link;
@@ -1464,6 +1466,10 @@ module tb_home_ingress
     int unsigned last_accept_total;
     int unsigned first_access_at;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if ($test$plusargs("tag_reuse")) begin
+      tag_reuse_test();
+      $finish;
+    end
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 80;
     if (!$value$plusargs("take=%d", take_percent)) take_percent = 70;
