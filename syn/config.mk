@@ -118,3 +118,11 @@ UTIL_default     = 40
 UTIL_regs_default = 15
 export CORE_UTILIZATION = $(or $(UTIL_$(CUT)),$(UTIL_default))
 export PLACE_DENSITY    = 0.60
+
+# HOLD REPAIR
+# The front end's write buffer address paths into the fakeregfile macros missed hold
+# at the fast corner by 9 ps after routing, with the repair aimed at zero slack, because
+# the macro clock pins sit later on the tree than the placement estimate. Its cut
+# repairs hold to a margin of 20 ps in every repair step.
+HOLD_MARGIN_frontend_small = 20
+export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(CUT)),0)
