@@ -1163,7 +1163,7 @@ cut has a placement density of 0.60.
      - 256 bits, 8 and 8 trackers, 1 stream
      - 24,877
      - 40%
-     - no
+     - yes
    * - ``wr_tracker_32x8``
      - ``mkc_wr_tracker``
      - 32 write trackers, 8 streams
@@ -1206,7 +1206,7 @@ room for on its edge, and it gets a larger die.
 The whole block at the small size (97,229 cells) is too large to lay out, so
 ``make pnr`` synthesizes it only, for the gate-level checks. No layout covers
 the ordering engine at its default 64 write and 96 read trackers and 32
-streams (126,000 to 143,000 cells). Until the other three cuts have a result,
+streams (126,000 to 143,000 cells). Until the other two cuts have a result,
 the paths of their units are timed only before placement, by ``make synth``
 of the default design.
 
@@ -1256,49 +1256,58 @@ routed, extracted design.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 19 19 19 19
+   :widths: 20 16 16 16 16 16
 
    * - Figure
      - ``order_16x24x4``
+     - ``frontend_small``
      - ``wr_tracker_32x8``
      - ``rd_tracker_24x4``
      - ``regs_default``
    * - Cells
      - 37,850
+     - 28,753
      - 19,023
      - 32,573
      - 8,138
    * - Area (um2)
      - 5,589
+     - 5,139
      - 2,451
      - 5,553
      - 905
    * - Utilization
      - 42.2%
+     - 44.0%
      - 41.4%
      - 42.6%
      - 18.6%
    * - Worst setup slack, WC
      - +0.406 ns
+     - +1.147 ns
      - +0.991 ns
      - +0.983 ns
      - +1.282 ns
    * - Worst hold slack, WC
      - +0.063 ns
+     - +0.080 ns
      - +0.037 ns
      - +0.067 ns
      - +0.041 ns
    * - Worst setup slack, BC
      - +1.442 ns
+     - +1.494 ns
      - +1.441 ns
      - +1.561 ns
      - +1.565 ns
    * - Worst hold slack, BC
      - +0.037 ns
+     - +0.002 ns
      - +0.037 ns
      - +0.037 ns
      - +0.037 ns
    * - Router DRC violations
+     - 0
      - 0
      - 0
      - 0
@@ -1308,12 +1317,16 @@ routed, extracted design.
      - 0
      - 0
      - 0
+     - 0
 
-Four cuts have a result. The front-end cut has run three times without one:
-the first run stopped in floorplan, and the second and third were stopped in
-detail routing. After global routing, with estimated wires, its worst setup
-slack at WC was +1.109 ns. The fabric port and containment cuts have not been
+Five cuts have a result. The fabric port and containment cuts have not been
 run.
+
+The front-end cut repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in
+``syn/config.mk``), because with the repair aimed at zero slack its write
+buffer address paths into the fakeregfile macros missed hold at BC by 9 ps
+after routing. Detail
+routing took 23 minutes and peaked at 9.8 GB on four threads.
 
 Detail routing of the read tracker took 42 minutes and peaked at 11.7 GB on
 four threads.

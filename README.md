@@ -177,10 +177,11 @@ Each figure names the make target that measured it.
 | fabric port alone, default configuration, before placement | under 35,000 cells | 33,347 cells (was 59,572) | `make -C syn cut_synth CUT=fabric_port_default` |
 | default design at 333 MHz, ASAP7, before placement | no negative slack | not re-run since the containment and fabric port rework; the last run, before them and five smaller fixes, had worst setup slack +0.492 ns (WC), hold -0.002 ns (BC, before clock tree and hold repair) and 519,312 cells | `make synth` |
 | layout of the ordering engine at 16 write and 24 read trackers and 4 streams (35,963 cells), 3,000 ps | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | setup +0.406 ns (WC) and +1.442 ns (BC), hold +0.063 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets | `make pnr` (cut `order_16x24x4`) |
+| layout of the front end at the small size, 256-bit data, 8 write and 8 read trackers, 1 stream (24,877 cells), 3,000 ps | the same | setup +1.147 ns (WC) and +1.494 ns (BC), hold +0.080 ns (WC) and +0.002 ns (BC), 0 DRC violations, 0 unrouted nets; hold repaired to a 20 ps margin (`syn/config.mk`) | `make -C syn cut_layout CUT=frontend_small` |
 | layout of the write tracker at 32 trackers and 8 streams (18,385 cells), 3,000 ps | the same | setup +0.991 ns (WC) and +1.441 ns (BC), hold +0.037 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets | `make -C syn cut_layout CUT=wr_tracker_32x8` (detail routing restarted once from the global route after the machine ran out of memory) |
 | layout of the read tracker at 24 trackers and 4 streams, 256-bit data (29,123 cells), 3,000 ps | the same | setup +0.983 ns (WC) and +1.561 ns (BC), hold +0.067 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets | `make -C syn cut_layout CUT=rd_tracker_24x4` |
 | layout of the registers, default configuration (5,899 cells), 3,000 ps | the same | setup +1.282 ns (WC) and +1.565 ns (BC), hold +0.041 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets | `make -C syn cut_layout CUT=regs_default` |
-| layout of the other three cuts | the same | no result; see known issues | `make pnr` |
+| layout of the other two cuts | the same | no result; see known issues | `make pnr` |
 | synthesized netlist of the small configuration against the top-level testbench in Verilator | passes | `top_rand_small` passed before the containment and fabric port rework; not re-run | `make pnr` (`dv/gate/run.sh`) |
 | home: one request per cycle into the pipeline over random sets, no eviction, with every update write | 1 per cycle | 1.000 at every seed run (`home_pipeline_h5_throughput_default`, `_2_default`, deepest bank queue 4 and 5 of 12); 1.000 at the home top level | `make test` (`home_pipeline_h5_throughput_*`, `home_h5_alloc_rate_default`) |
 | home: the home's top-level runs | every run passes | 85 runs: 75 pass in the plain build (every directed flow, eviction, victim, H1, H3, H4, H5, register, memory error, poison, timeout, irq and unexpected-message run, the link reset sweeps and data runs, and random runs at the default, small, one-way and large sizes), the others fail and are listed | `make test` (`home_*`) |
@@ -210,13 +211,9 @@ Missed targets and parts not run, bridge:
 - `make synth` has not been run since the containment and fabric port rework and five
   smaller fixes. The last run met setup (+0.492 ns) and missed hold before clock tree and
   hold repair by 0.002 ns into the register-file macros.
-- `make pnr` has not run end to end. The ordering engine, write tracker, read tracker and
-  register cuts have results, each from its own `make -C syn cut_layout` run. The front end
-  cut (`frontend_small`) has run three times without a result: the first stopped in
-  floorplan, the second and third were stopped in detail routing (the third after its first
-  optimization iteration, 5,606 violations left), and its best figure is +1.109 ns worst
-  setup slack at the slow corner after global routing. The fabric port and containment cuts
-  have not been started.
+- `make pnr` has not run end to end. The ordering engine, front end, write tracker, read
+  tracker and register cuts have results, each from its own `make -C syn cut_layout` run.
+  The fabric port and containment cuts have not been started.
 - The gate-level checks ran before the containment and fabric port rework and have not been
   repeated.
 - The top-level proofs are bounded: commit order at depth 24, B at 15, R at 17. They rule
