@@ -282,10 +282,9 @@ Home node (under construction):
   seen accepted and served (trackers full, the I/O reserve tracker free), and a later read
   on another tag then never finished. The specification makes such a resend unexpected. This
   showed in a draft of a test, and no committed run repeats it.
-- The ingress unit bench at the small home size with seed 101 and no plusargs fails with
-  "port 0 resend on its busy reserve" after about 17,300 cycles. It was seen in a hand run of
-  extra seeds and is not in `dv/tests.list`; whether the bench's pool model or the ingress's
-  reserve handling is wrong has not been found. The random ingress runs also never reuse a
+- `home_ingress_101` (the ingress unit bench at the small home size, seed 101) fails with
+  "port 0 resend on its busy reserve" at cycle 17,312 and is listed. Whether the bench's pool
+  model or the ingress's reserve handling is wrong has not been found. The random ingress runs also never reuse a
   bridge tag before its acknowledge, so only `home_ingress_tag_reuse_11` covers that wait.
 - A resend with no credit grant takes no request credit, so a flood of them behind a waiting
   request can overflow its lane queue, and those lost are not logged.
