@@ -1180,7 +1180,7 @@ cut has a placement density of 0.60.
      - ``mkc_fabric_port``
      - the default configuration
      - 33,347
-     - 40%
+     - 7%
      - no
    * - ``containment_mixed``
      - ``mkc_containment``
@@ -1200,8 +1200,9 @@ CAM), so it is laid out at the largest tracker and stream counts that fit. The
 fence queue keeps its 32 entries at every size, which is why the engine does
 not shrink in proportion. The front end is laid out at the small size because
 it carries the write buffer macros. The registers fan their per-stream
-settings out to every unit, so their cut has more pins than a 40% core has
-room for on its edge, and it gets a larger die.
+settings out to every unit, and the fabric port carries the full-line data of
+every channel, so their cuts have more pins than a 40% core has room for on
+its edge, and they get larger dies.
 
 The whole block at the small size (97,229 cells) is too large to lay out, so
 ``make pnr`` synthesizes it only, for the gate-level checks. No layout covers
@@ -1319,8 +1320,12 @@ routed, extracted design.
      - 0
      - 0
 
-Five cuts have a result. The fabric port and containment cuts have not been
-run.
+Five cuts have a result. The containment cut has not been run. The fabric
+port cut has run twice without one. At 40% its 10,137 pins did not fit on the
+die edge, and at 7% the hold repair of clock tree synthesis stopped at the
+buffer limit after 10,344 buffers, with the input ports of the receive data
+registers still 0.265 ns short of hold at WC. The core is so sparse that the
+clock reaches those registers long after the 150 ps minimum input delay.
 
 The front-end cut repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in
 ``syn/config.mk``), because with the repair aimed at zero slack its write

@@ -112,10 +112,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # LAYOUT
-# The registers fan their per-stream settings out to every unit, so their cut has
-# more pins than a 40% core has room for on its edge, and it gets a larger die.
+# The registers fan their per-stream settings out to every unit, and the fabric port
+# carries the full-line data of every channel, so their cuts have more pins than a 40%
+# core has room for on its edge, and they get larger dies. The fabric port's 10,137 pins
+# need a perimeter of about 973 um.
 UTIL_default     = 40
 UTIL_regs_default = 15
+UTIL_fabric_port_default = 7
 export CORE_UTILIZATION = $(or $(UTIL_$(CUT)),$(UTIL_default))
 export PLACE_DENSITY    = 0.60
 

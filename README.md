@@ -213,7 +213,11 @@ Missed targets and parts not run, bridge:
   hold repair by 0.002 ns into the register-file macros.
 - `make pnr` has not run end to end. The ordering engine, front end, write tracker, read
   tracker and register cuts have results, each from its own `make -C syn cut_layout` run.
-  The fabric port and containment cuts have not been started.
+  The containment cut has not been started. The fabric port cut (`fabric_port_default`)
+  has run twice without a result: at the default 40% utilization its 10,137 pins did not
+  fit on the die edge, and at 7% (`syn/config.mk`) the hold repair of clock tree synthesis
+  stopped at the buffer limit after 10,344 buffers, with worst hold slack -0.265 ns on the
+  input paths of the receive data registers.
 - The gate-level checks ran before the containment and fabric port rework and have not been
   repeated.
 - The top-level proofs are bounded: commit order at depth 24, B at 15, R at 17. They rule
