@@ -1324,8 +1324,8 @@ Five cuts have a result. The containment cut has not been run. The fabric
 port cut has run twice without one. At 40% its 10,137 pins did not fit on the
 die edge, and at 7% the hold repair of clock tree synthesis stopped at the
 buffer limit after 10,344 buffers, with the input ports of the receive data
-registers still 0.265 ns short of hold at WC. The core is so sparse that the
-clock reaches those registers long after the 150 ps minimum input delay.
+registers still 0.265 ns short of hold. The clock latency across so sparse a
+core is the likely cause, and it has not been examined further.
 
 The front-end cut repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in
 ``syn/config.mk``), because with the repair aimed at zero slack its write
