@@ -25,14 +25,20 @@ module tb_home_tracker #(
     .failures (failures)
   );
 
-  // The harness clears its flags in its own first cycle.
+  // The harness clears its flags in its own first cycle. A tracker that never frees costs
+  // every later flow its full cycle limit, so the run stops once the errors pile up.
+  localparam int unsigned ERROR_LIMIT = 10;
+
   initial begin
     #1;
     fork
       wait (finished === 1'b1);
+      wait (failures >= ERROR_LIMIT);
       #50_000_000;
     join_any
-    if (finished !== 1'b1) begin
+    if (finished !== 1'b1 && failures >= ERROR_LIMIT) begin
+      $display("TEST FAILED: stopped after %0d errors", failures);
+    end else if (finished !== 1'b1) begin
       $display("TEST FAILED: the flows did not finish");
     end else if (failures != 0) begin
       $display("TEST FAILED: %0d errors", failures);
