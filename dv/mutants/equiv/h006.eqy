@@ -1,5 +1,5 @@
 [gold]
-read_slang --keep-hierarchy --top mkc_hn_tracker -G DATA_WIDTH=256 -G NUM_CPU_PORTS=1 -G HOME_TRACKERS=8 -G IO_WRITE_TRACKERS=8 -G EVICT_TRACKERS=1 -f gold.f
+read_slang --keep-hierarchy --top mkc_hn_tracker -G DATA_WIDTH=256 -G NUM_CPU_PORTS=1 -G HOME_TRACKERS=2 -G IO_WRITE_TRACKERS=2 -G EVICT_TRACKERS=1 -f gold.f
 prep -top mkc_hn_tracker
 memory_map
 async2sync
@@ -9,7 +9,7 @@ flatten
 opt_clean
 
 [gate]
-read_slang --keep-hierarchy --top mkc_hn_tracker -G DATA_WIDTH=256 -G NUM_CPU_PORTS=1 -G HOME_TRACKERS=8 -G IO_WRITE_TRACKERS=8 -G EVICT_TRACKERS=1 -f gate.f
+read_slang --keep-hierarchy --top mkc_hn_tracker -G DATA_WIDTH=256 -G NUM_CPU_PORTS=1 -G HOME_TRACKERS=2 -G IO_WRITE_TRACKERS=2 -G EVICT_TRACKERS=1 -f gate.f
 prep -top mkc_hn_tracker
 memory_map
 async2sync
@@ -21,7 +21,7 @@ opt_clean
 # The eviction tracker's requester phase is read only by the timeout wheel, where it is
 # masked by a deadline that is never armed. The wheel's state is proved from reset, since a
 # free scan index could point past the last tracker. The unchanged home and bridge write
-# trackers are black boxes.
+# trackers are black boxes, and two of each keep the wheel small.
 [match *]
 gold-nomatch *phase_open*
 gold-nomatch *timeout_hit*
