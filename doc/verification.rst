@@ -851,6 +851,47 @@ Throughput is measured as lines per cycle between the 10th and the 90th
 percentile of the commit acknowledges (writes) or of the last R beats of the
 line ops (reads), and printed on a ``RESULT`` line.
 
+Mutants
+=======
+
+Each block keeps one table of one-line RTL faults (deliberate test bugs),
+``dv/mutants/table.tsv`` for the bridge and ``dv/mutants/home_table.tsv`` for
+the home. ``dv/mutants/draw.sh`` drew 30 lines of each with ``shuf`` and picked
+each fault from a fixed list of operators. A row keeps its fault and is found
+by its old text when other edits move it. ``make mutants`` applies every row of
+both tables to a copy of the tree, runs the tests the row names, and prints each
+table's counts. A survivor passes only if its eqy proof in
+``dv/mutants/equiv/`` passes in the same run (rows listed in
+``dv/mutants/equivalent.tsv`` and ``dv/mutants/home_equivalent.tsv``) or if it
+is one of at most two waived rows of its table, each with a reason.
+
+The bridge's table has 31 rows. Rows m009, m025, m028 and m029 left it when
+their lines were rewritten, after each had been killed, and m031 to m034 were
+drawn in their place. Row m035 was added by hand from a probe of the untagged
+read count. Every row is killed except m013, which is proved equivalent at 8
+write and 8 read trackers and one stream.
+
+The home's table has 33 rows. Rows h014, h017, h023 and h024 left it when
+their lines were rewritten, before they had been run, and h031 to h034 were
+drawn in their place. Three of them came back under their own numbers, with
+the same fault on the line that now does the same job:
+
+- h014, the pick of the ingress's error record (``error_first``), which used
+  to be the round-robin read of ``error_q``
+- h017, the I/O write lane's tag on the second read port of the tag table,
+  now taken from the arrival registers instead of the queue heads
+- h023, the live term of a refusal candidate (``candidate_live``), which took
+  over from the single refusal order's ``head_live`` when each port got its own
+  queue
+
+Row h024 stays out. Its line cleared the refusal list's overflow flag, and the
+flag left the design when each queue got one place per tag. The pipeline rows
+are killed by ``home_pipeline_rand_oneway`` and the ECC run, since the
+pipeline bench ends a run that takes no request and frees no tracker for a
+bound of cycles. Rows h006, h010 and h030 (tracker) are proved equivalent,
+h018 (ingress) is waived, and every other row is killed by one run at the
+smallest size that catches it.
+
 Make targets
 ============
 

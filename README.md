@@ -164,9 +164,10 @@ Each figure names the make target that measured it.
 | line and branch coverage of the bridge's RTL, exclusions with reasons | 90% each | lines 98.9% (1,976 of 1,998), branches 99.8% (805 of 807), 2 exclusions; per unit in *Mackerel-IOCU verification*, section "Coverage" | `make coverage` |
 | cover points of the test plan | every one hit | 93 of 93 | `make coverage` |
 | properties proved at small sizes | every proof passes | 24 of 24 pass: ordering engine (age, fence, CAM, progress, line ownership), containment hold, top-level commit order and responses (BMC, depths 24, 15 and 17), tags, fabric credits and resend, the home's hazard CAM chains and victim rule (BMC, depths 12 and 13), with their cover runs; listed in *Mackerel-IOCU verification*, section "Formal proofs" | `make formal` |
-| one-line RTL faults of the bridge's mutant table, each run against its named test | 30, at most 2 waived | 31 rows (30 drawn, m035 added by hand): 30 killed, m013 proved equivalent by eqy, none waived |  `make mutants` |
-| one-line RTL faults of the home's mutant table | 30, at most 2 waived | 30 rows (three redrawn after their lines were rewritten); the 7 rows of the units that have joined CI (data buffer, egress, memory port, snoop unit) killed; the rest not yet in CI, see known issues |  `make mutants` |
-| mutant m013 equivalent to the design (4 write and 4 read trackers, 1 stream) | proof | proved by eqy | `make equiv` |
+| one-line RTL faults of the bridge's mutant table, each run against its named test | 30, at most 2 waived | 31 rows (30 drawn, m035 added by hand): 30 killed, m013 proved equivalent by eqy in the same run, none waived | `make mutants` |
+| one-line RTL faults of the home's mutant table, each run against its named test | 30, at most 2 waived | 33 rows (30 drawn at first, h031 to h034 drawn later, h014, h017 and h023 brought back): 29 killed, h006, h010 and h030 proved equivalent by eqy in the same run, h018 waived | `make mutants` |
+| mutant rows equivalent to the design, at small sizes: m013 (ordering engine, 8 write and 8 read trackers, 1 stream), h010 (home tracker, default size), h006 and h030 (home tracker set, 256 bits, 1 port, 2 home, 2 bridge write and 1 eviction tracker) | proof | each proved by eqy | `make mutants` (and `make equiv`) |
+| mutant h018 equivalent to the design (home ingress, small size) | proof | proved by eqy in 34 minutes; outside CI, so the row stays waived | `make equiv` |
 | bridge message model (2 streams, 2 slices, 3 write tags, 1 read tag) | no error, no deadlock | 3,328,046 states, no error, 43 s | `make model` |
 | bridge commit pipeline cycle model (1 stream, 3 tags, 1 fence entry) | no error, no deadlock | 453,206 states, no error, 33 s | `make model` |
 | home message model, scenario 1 (one line, link reset in a snooping write) | no error, no deadlock | 825,717 states, no error, 45 s | `make model` |
@@ -302,14 +303,10 @@ Home node (under construction):
   on the home; the synthesis cuts of the pipeline and the ingress did not finish (Yosys spent
   over 30 minutes in ABC on the hazard CAM, and the ingress's queues and refusal numbers are
   flop arrays over the 4,096-bit memory limit that should move behind the RAM wrapper).
-- Mutants: the home's table has 30 rows. Rows h014, h017, h023 and h024 left it because their
-  lines were rewritten (the ingress's error slot, its verdicts and the refusal list), and h031
-  to h034 were drawn in their place. The rows of the data buffer, egress, memory port and
-  snoop unit (7 rows) run in CI. Of the others, h007, h009, h021, h022 and h026 (pipeline),
-  h005 (tracker) and h013, h015, h016, h025, h031 and h034 (ingress) were killed in runs by
-  hand; h006 and h010 (tracker) and h032 (ingress) survive; h008 and h027 (pipeline) hang the
-  pipeline's unit bench, which has no cycle bound while it issues requests; h011, h012 and
-  h028 to h030 have not been run since their units changed or at all; h018 is waived by
-  argument. The pipeline, tracker, ingress and register rows are therefore not yet in CI.
+- Mutant h018 is waived in `make mutants` by the argument in `dv/mutants/home_waivers.tsv`.
+  Its eqy proof passes in `make equiv` but took 34 minutes, which CI has no room for. The
+  home's proofs read the RTL with `read_slang --keep-hierarchy`, which yosys-slang calls
+  experimental, and h006 and h030 are proved with only two home and two bridge write
+  trackers, their unchanged neighbours as black boxes.
 - Coverage of the home (lines 98.5%, branches 96.0% in `make coverage`) is printed but not yet
   held to the 90% targets, and the home's only formal proofs are those of its hazard CAM.
