@@ -126,8 +126,8 @@ The test command, which CI runs through `.ci/run`:
 make lint test elab coverage formal mutants
 ```
 
-A clean clone took 2,218 s through `.ci/run` on 8 cores in its last run (lint 462 s and
-elab 613 s beside the instrumented tests 1,336 s, formal 122 s, mutants 749 s).
+A clean clone took 2,196 s through `.ci/run` on 8 cores in its last run (lint 391 s and
+elab 542 s beside the instrumented tests 1,222 s, formal 123 s, mutants 840 s).
 
 | target | what it does | where |
 |---|---|---|
@@ -160,7 +160,7 @@ Each figure names the make target that measured it.
 | strict reads and writes in one stream at once | 0.66 lines per cycle each way | writes 0.700, reads 0.699 | `make test` (`top_mixed_throughput_default`) |
 | commit rate of the ordering engine with every completion present | 1 line per cycle | 1.000 at 8, 32, 64 and 128 write trackers | `make test` (`order_engine_*`) |
 | failing completion at the fabric port to `irq` | 16 cycles | 9 cycles, worst over every failing completion of the 52 runs that print it; 5 or less in every run but `top_protocol_order_pair_default` (8) and `_small` (9), whose completions are unexpected messages (counted as `ERR_PROTOCOL`, not as failing completions) | `make test` (`RESULT irq_latency_max`) |
-| tests of both blocks | every run passes or is a listed known failure | 345 runs (unit, top level, home, system): in the plain build 332 pass and 13 are listed known failures (2 of the bridge, 11 of the home); in the instrumented build 330 pass and 15 are listed, because `home_rand_backpressure_small` and `home_reset_main_mid_small` fail only there | `make test`, `make coverage` (the runs of `make test`, instrumented) |
+| tests of both blocks | every run passes or is a listed known failure | 349 runs (unit, top level, home, system): in the plain build 335 pass and 14 are listed known failures (2 of the bridge, 12 of the home); in the instrumented build 333 pass and 16 are listed, because `home_rand_backpressure_small` and `home_reset_main_mid_small` fail only there | `make test`, `make coverage` (the runs of `make test`, instrumented) |
 | line and branch coverage of the bridge's RTL, exclusions with reasons | 90% each | lines 98.9% (1,976 of 1,998), branches 99.8% (805 of 807), 2 exclusions; per unit in *Mackerel-IOCU verification*, section "Coverage" | `make coverage` |
 | cover points of the test plan | every one hit | 93 of 93 | `make coverage` |
 | properties proved at small sizes | every proof passes | 24 of 24 pass: ordering engine (age, fence, CAM, progress, line ownership), containment hold, top-level commit order and responses (BMC, depths 24, 15 and 17), tags, fabric credits and resend, the home's hazard CAM chains and victim rule (BMC, depths 12 and 13), with their cover runs; listed in *Mackerel-IOCU verification*, section "Formal proofs" | `make formal` |
