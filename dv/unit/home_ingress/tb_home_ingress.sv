@@ -1398,7 +1398,7 @@ module tb_home_ingress
     end
   endtask
 
-  `include "dv/unit/home_ingress/tb_home_ingress_link.svh"
+  `include "tb_home_ingress_link.svh"
 
   // PER CYCLE
   bit started;
