@@ -171,13 +171,16 @@ module mkc_cu_deadlines
 
   // The compare is registered to keep the deadline mux off the hold path; the tag must
   // still be waiting when the registered timeout is presented. A tag armed in the
-  // compare cycle is skipped, because its stored deadline is the old one.
+  // compare cycle is skipped, because its stored deadline is the old one. A first send
+  // picked in the compare cycle is armed only in the next, so its timeout is dropped
+  // there instead, which keeps the request pick off the compare.
   logic [NUM_STREAMS-1:0] stream_timeout_on;
   logic [STREAM_IDX_W-1:0] scan_stream;
   logic                   scan_timeout_on;
   deadline_t              scan_deadline;
   logic                   fire_q;
   logic [PTR_W-1:0]       fire_tag_q;
+  logic                   fire_send_arm;
 
   always_comb begin
     for (int unsigned s = 0; s < NUM_STREAMS; s++) begin
@@ -217,7 +220,8 @@ module mkc_cu_deadlines
     end
   end
 
-  assign timeout_o.valid = fire_q & wait_vec_i[fire_tag_q];
+  assign fire_send_arm   = first_send & (send_tag == fire_tag_q);
+  assign timeout_o.valid = fire_q & wait_vec_i[fire_tag_q] & ~fire_send_arm;
   assign timeout_o.tag   = mkc_idx_t'(fire_tag_q);
 
   logic unused_ready_tag;
