@@ -231,13 +231,6 @@ Missed targets and parts not run, bridge:
 
 Weaknesses of the bridge found by reasoning or by a probe:
 
-- A tracker that waited unsent past its ready deadline can time out in the cycle after its
-  request is first sent, although its completion or last data flit comes long before the
-  bound of *Mackerel-IOCU interface*, section "Timeouts". The deadline wheel compares the
-  ready deadline when its scan reaches the tracker in the very cycle the request is picked,
-  because the new deadline of the first send is written a cycle later. A write then ends with
-  SLVERR and contains its stream, and a read returns SLVERR beats. It happens in both shipped
-  configurations, for write and read trackers, and is not mended.
 - An error completion of a write that was already aborted counts as a new failure, as the
   specification says, so a re-enable before the stream is idle can contain it again.
 - A tracker whose late messages never come is never freed, as the specification allows. A
