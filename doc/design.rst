@@ -894,7 +894,7 @@ counts the old unit, which had 123,128 cells in that run.
      - 7,529
      - 0
    * - Containment
-     - 60,543
+     - 60,862
      - 6,499
      - 7,856
      - 0
@@ -1006,7 +1006,7 @@ needed. The fabric port's ready order is now kept as a group number per tag
 mux behind each of its eleven error sources. The records now share
 one write and one read lookup, and the timeout scan reads its deadlines and
 streams through AND-OR lookups as well. Of the remaining cells, the timeout
-deadlines of the 160 trackers take 24,800, the line lookups of the log 9,700,
+deadlines of the 160 trackers take 25,100, the line lookups of the log 9,700,
 the stream lookups of the fabric port's records 2,700, the log FIFO 5,100 and
 the log order about 100 (10 flops). The counters, holding registers and stream
 hold take the rest.

@@ -174,7 +174,7 @@ Each figure names the make target that measured it.
 | home message model, scenario 2 (one-way set, victim line blocked by the bridge) | no error, no deadlock | 337,843 states, no error, 17 s | `make model` |
 | home message model, scenario 3 (one-way set, read and write refusals at once) | no error, no deadlock | 454,917 states, no error, 28 s | `make model` |
 | home pipeline cycle model (one set of two ways, two trackers, eviction tracker) | no error, no deadlock | 930,940 states, no error, 59 s on two threads; each of its five pipeline rules needed | `make model`, `make -C model pipeline-rules` |
-| containment unit alone, default configuration, before placement | under 30,000 cells | 60,543 cells | `make -C syn cut_synth CUT=containment_default` |
+| containment unit alone, default configuration, before placement | under 30,000 cells | 60,862 cells | `make -C syn cut_synth CUT=containment_default` |
 | fabric port alone, default configuration, before placement | under 35,000 cells | 33,347 cells (was 59,572) | `make -C syn cut_synth CUT=fabric_port_default` |
 | default design at 333 MHz, ASAP7, before placement | no negative slack | not re-run since the containment and fabric port rework; the last run, before them and five smaller fixes, had worst setup slack +0.492 ns (WC), hold -0.002 ns (BC, before clock tree and hold repair) and 519,312 cells | `make synth` |
 | layout of the ordering engine at 16 write and 24 read trackers and 4 streams (35,963 cells), 3,000 ps | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | setup +0.406 ns (WC) and +1.442 ns (BC), hold +0.063 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets | `make pnr` (cut `order_16x24x4`) |
@@ -205,8 +205,8 @@ Failing tests of the bridge:
 
 Missed targets and parts not run, bridge:
 
-- Containment is 60,543 cells against its budget of 30,000 after one redesign of its line
-  capture (from 123,054). The timeout deadlines of the 160 trackers take about 24,800 of
+- Containment is 60,862 cells against its budget of 30,000 after one redesign of its line
+  capture (from 123,054). The timeout deadlines of the 160 trackers take about 25,100 of
   them, the line lookups of the log 9,700, the stream lookups of the fabric port's records
   2,700, the log FIFO 5,100 and the log order about 100.
 - `make synth` has not been run since the containment and fabric port rework and five
