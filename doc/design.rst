@@ -896,7 +896,7 @@ counts the old unit, which had 123,128 cells in that run.
    * - Containment
      - 60,862
      - 6,499
-     - 7,856
+     - 7,890
      - 0
    * - Registers
      - 6,021
