@@ -112,13 +112,16 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # LAYOUT
-# The registers fan their per-stream settings out to every unit, and the fabric port
-# carries the full-line data of every channel, so their cuts have more pins than a 40%
-# core has room for on its edge, and they get larger dies. The fabric port's 10,137 pins
-# need a perimeter of about 973 um.
+# The registers fan their per-stream settings out to every unit, the fabric port
+# carries the full-line data of every channel, and the containment unit reads the
+# stream and line address of every tracker, so their cuts have more pins than a 40%
+# core has room for on its edge, and they get larger dies. The fabric port's 10,137
+# pins need a perimeter of about 973 um, and the mixed containment cut's 4,945 pins
+# about 475 um.
 UTIL_default     = 40
 UTIL_regs_default = 15
 UTIL_fabric_port_default = 7
+UTIL_containment_mixed = 30
 export CORE_UTILIZATION = $(or $(UTIL_$(CUT)),$(UTIL_default))
 export PLACE_DENSITY    = 0.60
 
