@@ -486,13 +486,29 @@ which *Mackerel-IOCU interface* allows (section "Write failure").
 The timeout wheel keeps a coarse deadline per tracker, written as the coarse
 time (cycle count shifted right by ``TICK_SHIFT``) plus the stream's timeout
 plus one. It is written when the tracker becomes ready (``wt_cu_ready``,
-``rt_cu_ready``, taken one cycle late so the engine's stream array is already
-loaded) and again on the first send. A scan pointer visits one write and one
-read tracker per cycle and raises ``cu_wt_timeout`` or ``cu_rt_timeout`` when
-the tracker still waits, its deadline has passed and its stream's timeout is
-not zero. A tracker armed in the cycle of its compare is skipped. The
-comparison is made modulo one bit more than the deadline width to survive the
-wrap of the coarse time.
+``rt_cu_ready``) and again on its first send (``fp_all_wr_req_sent`` or
+``fp_all_rd_req_sent`` without ``resend``). Both arms are taken one cycle after
+their event, the ready arm so that the engine's stream array is loaded and the
+send arm to keep the stream and timeout lookups off the request pick. The send
+arm therefore falls in the cycle the request is at the port. A tracker armed
+while its stream's timeout is zero is not watched until it is armed again.
+
+A scan pointer visits one write and one read tracker per cycle. The compare is
+registered, and ``cu_wt_timeout`` or ``cu_rt_timeout`` is raised in the next
+cycle when the tracker is armed, waits in both cycles, its deadline has passed
+and its stream's timeout is not zero. The stored deadline is stale in the
+compare cycle in three cases, which are handled as follows:
+
+* A tracker whose arm is taken in the compare cycle is skipped.
+* A tracker whose first send is picked in the compare cycle is armed only in
+  the next cycle, and its timeout is dropped there. Adding the send to the
+  compare instead would put the request pick on the compare path.
+* A tracker whose ready event is in the compare cycle does not wait yet,
+  because both trackers start to wait in the cycle after that event.
+
+A deadline has passed while the coarse time is less than half its range past
+it. The coarse time and the deadlines are two bits wider than ``S_TIMEOUT``,
+which keeps the wrap of the coarse time harmless.
 
 Error sources (``wt_cu_fail``, ``fe_cu_err``, ``wt_cu_err``, ``rt_cu_err``,
 ``fp_cu_err``) each have a holding register. Each event is registered once into
