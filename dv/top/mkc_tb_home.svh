@@ -267,6 +267,14 @@ class mkc_tb_home;
     plans[line].push_back(plan);
   endfunction
 
+  // One more credit of the counter, at the port in the given cycle unless earlier returns are
+  // still queued.
+  function void give_credit(int counter, longint port_cycle);
+    int position = credit_returns[counter].size();
+    while (position > 0 && credit_returns[counter][position-1] > port_cycle) position--;
+    credit_returns[counter].insert(position, port_cycle);
+  endfunction
+
   function mkc_tb_home_plan take_plan(longint line, bit is_write);
     mkc_tb_home_plan plan;
     if (!plans.exists(line)) return null;

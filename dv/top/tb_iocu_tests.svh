@@ -1,6 +1,7 @@
 `include "tb_iocu_tests_fabric.svh"
 `include "tb_iocu_tests_ordering.svh"
 `include "tb_iocu_tests_log.svh"
+`include "tb_iocu_tests_timeouts.svh"
 
 // TEST SETUP
 // Test defaults are set before the plusargs are read, so a run line can still override them.
@@ -10,6 +11,7 @@ function automatic void configure_test();
   configure_log_test();
   configure_protocol_order_test();
   configure_log_order_test();
+  configure_timeout_test();
   case (cfg.test)
     "rand": begin
       cfg.w_early_percent = 10;
@@ -153,6 +155,7 @@ task automatic run_test();
     "log_order_write_buffer": test_log_order_write_buffer();
     "log_order_read_buffer":  test_log_order_read_buffer();
     "log_order_dev_poison":   test_log_order_dev_poison();
+    "timeout_first_send":     test_timeout_first_send();
     default: mkc_tb_error($sformatf("unknown test %s", cfg.test));
   endcase
 endtask
