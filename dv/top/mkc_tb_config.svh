@@ -34,6 +34,8 @@ class mkc_tb_config;
   bit grant_first       = 0;   // credit grant sent ahead of its retry
   int tx_credits        = 32;  // home credits per bridge counter
   int credit_return_max = 0;   // extra random delay on credit returns
+  int request_credits   = -1;  // credits per request lane, -1 tx_credits
+  int request_delay_max = -1;  // the same for request lane credits, -1 credit_return_max
   int ack_delay_max     = 2;   // acknowledge reaches the slice this much later
   int ack_slice_delay[MAX_SLICES];  // fixed extra delay per slice
   bit ack_order_per_slice = 0; // acknowledges keep port order only within a slice
@@ -60,6 +62,7 @@ class mkc_tb_config;
   int read_percent      = 40;
   int num_ids           = 8;
   int write_line_limit  = 0;   // hold AW while this many write lines are open
+  int shared_percent    = 0;   // random bursts to the two shared lines, if the test sets none
 
   function new();
     for (int slice = 0; slice < MAX_SLICES; slice++) begin
@@ -127,6 +130,8 @@ class mkc_tb_config;
     void'($value$plusargs("grant_first=%d", grant_first));
     void'($value$plusargs("tx_credits=%d", tx_credits));
     void'($value$plusargs("credit_delay=%d", credit_return_max));
+    void'($value$plusargs("request_credits=%d", request_credits));
+    void'($value$plusargs("request_delay=%d", request_delay_max));
     void'($value$plusargs("ack_delay=%d", ack_delay_max));
     void'($value$plusargs("cmp_error=%d", cmp_error_permille));
     void'($value$plusargs("rd_error=%d", rd_error_permille));
@@ -144,6 +149,7 @@ class mkc_tb_config;
     void'($value$plusargs("poison=%d", poison_percent));
     void'($value$plusargs("reads=%d", read_percent));
     void'($value$plusargs("ids=%d", num_ids));
+    void'($value$plusargs("shared=%d", shared_percent));
 
     // Held-back responses are silent on purpose, so the watchdog waits them out.
     if (late_permille > 0 && watchdog_cycles <= late_cycles) watchdog_cycles = late_cycles + 20000;

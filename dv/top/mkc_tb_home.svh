@@ -149,7 +149,7 @@ class mkc_tb_home;
 
   // CREDIT KNOBS
   bit              credit_hold[4];         // hand out no credit of the counter while set
-  int              handout[4] = '{-1, -1, -1, -1};  // initial credits per counter, -1 tx_credits
+  int              handout[4] = '{-1, -1, -1, -1};  // initial credits per counter, -1 from cfg
   bit              rx_hold[3];             // send nothing on the home channel while set
   bit              check_rx_credits;       // check the bridge's own RX credit returns
   longint          rx_first_cycle;
@@ -252,7 +252,15 @@ class mkc_tb_home;
   endfunction
 
   function void return_credit(int counter, longint now);
-    credit_returns[counter].push_back(now + 1 + mkc_tb_range(0, cfg.credit_return_max));
+    int delay_max = cfg.credit_return_max;
+    if (counter < 2 && cfg.request_delay_max >= 0) delay_max = cfg.request_delay_max;
+    credit_returns[counter].push_back(now + 1 + mkc_tb_range(0, delay_max));
+  endfunction
+
+  function int initial_credits(int counter);
+    if (handout[counter] >= 0) return handout[counter];
+    if (counter < 2 && cfg.request_credits >= 0) return cfg.request_credits;
+    return cfg.tx_credits;
   endfunction
 
   function void use_credit(int counter, string name);
@@ -336,7 +344,7 @@ class mkc_tb_home;
       handout_start  = now + 1 + mkc_tb_range(0, 2);
       rx_first_cycle = now + 1;
       for (int counter = 0; counter < 4; counter++) begin
-        handout_left[counter] = (handout[counter] >= 0) ? handout[counter] : cfg.tx_credits;
+        handout_left[counter] = initial_credits(counter);
       end
     end
 

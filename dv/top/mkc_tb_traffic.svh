@@ -53,8 +53,9 @@ class mkc_tb_traffic;
   int               max_read_lines = 8;
 
   function new(mkc_tb_config config_value, mkc_tb_observer observer_value);
-    cfg       = config_value;
-    observer  = observer_value;
+    cfg            = config_value;
+    observer       = observer_value;
+    shared_percent = cfg.shared_percent;
     base_line = (longint'($urandom_range(16'h7FFF)) << 26) | (longint'($urandom_range(15)) << 22);
     for (int stream = 0; stream < cfg.num_streams; stream++) streams.push_back(stream);
     for (int count = 0; count < cfg.num_ids; count++) ids.push_back($urandom_range(1023));
