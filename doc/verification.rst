@@ -386,6 +386,13 @@ Requirements and tests
      - Dropped home answer, short ``S_TIMEOUT``, response scoreboard and
        watchdog, with the write ahead of a read and the read ahead of a write
      - ``top_timeout_behind_write_mixed``, ``top_timeout_behind_read_mixed``
+   * - A tracker sent after it waited unsent past its ready deadline is timed
+       from its first send
+     - Lane credit placed one cycle earlier per trial, so the first send meets
+       every phase of the deadline scan, port cycles of the request and the
+       answer against the bound, responses, counters and log; random error
+       traffic with one slowly returned request lane credit
+     - ``top_timeout_first_send_*``, ``top_rand_timeout_send_*``
    * - A strict read after a re-enable does not wait on a dropped write
      - Dropped write queued behind a read that never finishes, watchdog
      - ``top_reenable_fence_mixed``

@@ -202,6 +202,19 @@ Failing tests of the bridge:
   on that point fails. Line assembly merges the W beats of an op only after the write
   splitter has issued it with its tag (*Mackerel-IOCU design*, section "Line assembly and the
   write buffer"), so the point may not be reachable at all.
+- Four random error runs with short timeouts and a slow or single request lane credit
+  (`top_rand_timeout_*`, all but `top_rand_timeout_send_*`) fail in the testbench, as far as
+  they were traced. The reference model opens a timeout window for a sent write only when the
+  home model delays its answer, so a write that waits past its bound for the single data
+  credit and times out is reported as an abort that did not fail
+  (`top_rand_timeout_data_credit_default`). It keeps a read that timed out unsent among the
+  open reads of its line and pairs a younger read's request with it
+  (`top_rand_timeout_unsent_read_small`). It pairs a read request with a read of the same line
+  that the bridge timed out unsent, and then expects no error on that read
+  (`top_rand_timeout_read_pair_default`, not traced further). The CPU observer counts a write
+  as lost only if the re-enable came after its AW, so a write accepted in the cycle after the
+  re-enable, inside the command's window, is answered SLVERR and the flag behind it is
+  reported (`top_rand_timeout_reenable_default`).
 
 Missed targets and parts not run, bridge:
 
@@ -239,6 +252,18 @@ Weaknesses of the bridge found by reasoning or by a probe:
   window for unsent timeouts and their counters. Its read fence still counts a write that
   failed before the AR, with no completion yet, as part of the fence, which the
   specification treats as dropped; no run has shown the case.
+- The reference model holds a sent tracker to its timeout bound, but it is lax elsewhere,
+  as found by reading it. A read of a stream in which some write may fail keeps its
+  permission to answer SLVERR for good, even once its request is at the port, so only the
+  log check catches a wrong SLVERR on such a read, and the random runs do not read the log or
+  the counters at their end. A write that may be dropped unsent keeps that permission after
+  its request is sent, so the end check no longer asks for its acknowledge. A possible
+  failure that is never settled keeps CONTAINED possible for its stream until the run ends.
+- The containment checker's earliest-timeout check reads its arming cycles from the design
+  (ready and sent events, the resend bit, the stream arrays). It takes the send arm in the
+  pick cycle, one cycle before the request is at the port, and judges a timeout presented
+  in the cycle of the first send against the ready arm. A tracker armed with T = 0 has no
+  bound in it, and it has no upper bound.
 - `top_rand_errors_drop_mixed` failed from the release until the reference model learned that
   a strict write accepted after a re-enable does not wait for an older write that failed
   before its AW. The release notes had claimed that every run passed.
