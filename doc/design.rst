@@ -1201,9 +1201,9 @@ cut has a placement density of 0.60.
    * - ``containment_mixed``
      - ``mkc_containment``
      - 32 write and 48 read trackers, 4 streams
-     - 33,709
-     - 40%
-     - no
+     - 33,999
+     - 30%
+     - yes
    * - ``regs_default``
      - ``mkc_regs``
      - the default configuration
@@ -1216,16 +1216,17 @@ CAM), so it is laid out at the largest tracker and stream counts that fit. The
 fence queue keeps its 32 entries at every size, which is why the engine does
 not shrink in proportion. The front end is laid out at the small size because
 it carries the write buffer macros. The registers fan their per-stream
-settings out to every unit, and the fabric port carries the full-line data of
-every channel, so their cuts have more pins than a 40% core has room for on
+settings out to every unit, the fabric port carries the full-line data of
+every channel, and the containment unit reads the stream and line address of
+every tracker, so their cuts have more pins than a 40% core has room for on
 its edge, and they get larger dies.
 
 The whole block at the small size (97,229 cells) is too large to lay out, so
 ``make pnr`` synthesizes it only, for the gate-level checks. No layout covers
 the ordering engine at its default 64 write and 96 read trackers and 32
-streams (126,000 to 143,000 cells). Until the other two cuts have a result,
-the paths of their units are timed only before placement, by ``make synth``
-of the default design.
+streams (126,000 to 143,000 cells). Until the fabric port cut has a result,
+the paths of that unit are timed only before placement, by ``make synth`` of
+the default design.
 
 Port delays
 -----------

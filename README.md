@@ -181,6 +181,7 @@ Each figure names the make target that measured it.
 | layout of the front end at the small size, 256-bit data, 8 write and 8 read trackers, 1 stream (24,877 cells), 3,000 ps | the same | setup +1.147 ns (WC) and +1.494 ns (BC), hold +0.080 ns (WC) and +0.002 ns (BC), 0 DRC violations, 0 unrouted nets; hold repaired to a 20 ps margin (`syn/config.mk`) | `make -C syn cut_layout CUT=frontend_small` |
 | layout of the write tracker at 32 trackers and 8 streams (18,385 cells), 3,000 ps | the same | setup +0.991 ns (WC) and +1.441 ns (BC), hold +0.037 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets | `make -C syn cut_layout CUT=wr_tracker_32x8` (detail routing restarted once from the global route after the machine ran out of memory) |
 | layout of the read tracker at 24 trackers and 4 streams, 256-bit data (29,123 cells), 3,000 ps | the same | setup +0.983 ns (WC) and +1.561 ns (BC), hold +0.067 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets | `make -C syn cut_layout CUT=rd_tracker_24x4` |
+| layout of the containment unit at 32 write and 48 read trackers and 4 streams (33,999 cells), 3,000 ps | the same | setup +0.986 ns (WC) and +1.592 ns (BC), hold +0.039 ns (WC) and +0.027 ns (BC), 0 DRC violations, 0 unrouted nets; 30% utilization for its 4,945 pins (`syn/config.mk`) | `make -C syn cut_layout CUT=containment_mixed` |
 | layout of the registers, default configuration (5,899 cells), 3,000 ps | the same | setup +1.282 ns (WC) and +1.565 ns (BC), hold +0.041 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets | `make -C syn cut_layout CUT=regs_default` |
 | layout of the other two cuts | the same | no result; see known issues | `make pnr` |
 | synthesized netlist of the small configuration against the top-level testbench in Verilator | passes | `top_rand_small` passed before the containment and fabric port rework; not re-run | `make pnr` (`dv/gate/run.sh`) |
@@ -226,8 +227,8 @@ Missed targets and parts not run, bridge:
   smaller fixes. The last run met setup (+0.492 ns) and missed hold before clock tree and
   hold repair by 0.002 ns into the register-file macros.
 - `make pnr` has not run end to end. The ordering engine, front end, write tracker, read
-  tracker and register cuts have results, each from its own `make -C syn cut_layout` run.
-  The containment cut has not been started. The fabric port cut (`fabric_port_default`)
+  tracker, containment and register cuts have results, each from its own
+  `make -C syn cut_layout` run. The fabric port cut (`fabric_port_default`)
   has run twice without a result: at the default 40% utilization its 10,137 pins did not
   fit on the die edge, and at 7% (`syn/config.mk`) the hold repair of clock tree synthesis
   stopped at the buffer limit after 10,344 buffers, with worst hold slack -0.265 ns on the
