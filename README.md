@@ -183,7 +183,7 @@ Each figure names the make target that measured it.
 | layout of the read tracker at 24 trackers and 4 streams, 256-bit data (29,123 cells), 3,000 ps | the same | setup +0.983 ns (WC) and +1.561 ns (BC), hold +0.067 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets | `make -C syn cut_layout CUT=rd_tracker_24x4` |
 | layout of the containment unit at 32 write and 48 read trackers and 4 streams (33,999 cells), 3,000 ps | the same | setup +0.986 ns (WC) and +1.592 ns (BC), hold +0.039 ns (WC) and +0.027 ns (BC), 0 DRC violations, 0 unrouted nets; 30% utilization for its 4,945 pins (`syn/config.mk`) | `make -C syn cut_layout CUT=containment_mixed` |
 | layout of the registers, default configuration (5,899 cells), 3,000 ps | the same | setup +1.282 ns (WC) and +1.565 ns (BC), hold +0.041 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets | `make -C syn cut_layout CUT=regs_default` |
-| layout of the other two cuts | the same | no result; see known issues | `make pnr` |
+| layout of the fabric port cut | the same | no result; see known issues | `make pnr` (cut `fabric_port_default`) |
 | synthesized netlist of the small configuration against the top-level testbench in Verilator | passes | `top_rand_small` passed before the containment and fabric port rework; not re-run | `make pnr` (`dv/gate/run.sh`) |
 | home: one request per cycle into the pipeline over random sets, no eviction, with every update write | 1 per cycle | 1.000 at every seed run (`home_pipeline_h5_throughput_default`, `_2_default`, deepest bank queue 4 and 5 of 12); 1.000 at the home top level | `make test` (`home_pipeline_h5_throughput_*`, `home_h5_alloc_rate_default`) |
 | home: the home's top-level runs | every run passes | 85 runs: 75 pass in the plain build (every directed flow, eviction, victim, H1, H3, H4, H5, register, memory error, poison, timeout, irq and unexpected-message run, the link reset sweeps and data runs, and random runs at the default, small, one-way and large sizes), the others fail and are listed | `make test` (`home_*`) |
