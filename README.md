@@ -160,7 +160,7 @@ Each figure names the make target that measured it.
 | strict reads and writes in one stream at once | 0.66 lines per cycle each way | writes 0.700, reads 0.699 | `make test` (`top_mixed_throughput_default`) |
 | commit rate of the ordering engine with every completion present | 1 line per cycle | 1.000 at 8, 32, 64 and 128 write trackers | `make test` (`order_engine_*`) |
 | failing completion at the fabric port to `irq` | 16 cycles | 9 cycles, worst over every failing completion of the 52 runs that print it; 5 or less in every run but `top_protocol_order_pair_default` (8) and `_small` (9), whose completions are unexpected messages (counted as `ERR_PROTOCOL`, not as failing completions) | `make test` (`RESULT irq_latency_max`) |
-| tests of both blocks | every run passes or is a listed known failure | 349 runs (unit, top level, home, system): in the plain build 335 pass and 14 are listed known failures (2 of the bridge, 12 of the home); in the instrumented build 333 pass and 16 are listed, because `home_rand_backpressure_small` and `home_reset_main_mid_small` fail only there | `make test`, `make coverage` (the runs of `make test`, instrumented) |
+| tests of both blocks | every run passes or is a listed known failure | 357 runs (unit, top level, home, system): in the instrumented build 337 pass and 20 are listed known failures (6 of the bridge, 14 of the home); in the plain build the 212 runs outside the home give 206 passes and 6 listed failures (there `top_rand_timeout_reenable_default` and `top_rand_timeout_unsent_read_small` fail in place of the two `top_rand_timeout_send_*` runs), and the 145 home runs, whose files have not changed since, last gave 133 passes and 12 listed failures | `make test`, `make coverage` (the runs of `make test`, instrumented) |
 | line and branch coverage of the bridge's RTL, exclusions with reasons | 90% each | lines 98.9% (1,976 of 1,998), branches 99.8% (805 of 807), 2 exclusions; per unit in *Mackerel-IOCU verification*, section "Coverage" | `make coverage` |
 | cover points of the test plan | every one hit | 93 of 93 | `make coverage` |
 | properties proved at small sizes | every proof passes | 24 of 24 pass: ordering engine (age, fence, CAM, progress, line ownership), containment hold, top-level commit order and responses (BMC, depths 24, 15 and 17), tags, fabric credits and resend, the home's hazard CAM chains and victim rule (BMC, depths 12 and 13), with their cover runs; listed in *Mackerel-IOCU verification*, section "Formal proofs" | `make formal` |
@@ -215,7 +215,12 @@ Failing tests of the bridge:
   (`top_rand_timeout_read_pair_default`, not traced further). The CPU observer counts a write
   as lost only if the re-enable came after its AW, so a write accepted in the cycle after the
   re-enable, inside the command's window, is answered SLVERR and the flag behind it is
-  reported (`top_rand_timeout_reenable_default`).
+  reported (`top_rand_timeout_reenable_default`). The last two pass in the instrumented
+  build of `make coverage`, which starts from another random initial state.
+- `top_rand_timeout_send_default` and `top_rand_timeout_send_small` pass in the plain build
+  and fail in the instrumented build, with the message of
+  `top_rand_timeout_unsent_read_small` (a read that sent its request after its timeout record
+  was logged), not traced separately.
 
 Missed targets and parts not run, bridge:
 
