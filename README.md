@@ -126,8 +126,8 @@ The test command, which CI runs through `.ci/run`:
 make lint test elab coverage formal mutants
 ```
 
-A clean clone took 2,196 s through `.ci/run` on 8 cores in its last run (lint 391 s and
-elab 542 s beside the instrumented tests 1,222 s, formal 123 s, mutants 840 s).
+A clean clone took 2,152 s through `.ci/run` on 8 cores in its last run (lint 380 s and
+elab 563 s beside the instrumented tests 1,237 s, formal 121 s, mutants 784 s).
 
 | target | what it does | where |
 |---|---|---|
