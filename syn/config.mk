@@ -120,10 +120,21 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # about 475 um.
 UTIL_default     = 40
 UTIL_regs_default = 15
-UTIL_fabric_port_default = 7
+UTIL_fabric_port_default = 25
 UTIL_containment_mixed = 30
 export CORE_UTILIZATION = $(or $(UTIL_$(CUT)),$(UTIL_default))
 export PLACE_DENSITY    = 0.60
+
+# The fabric port's pins go on two layers in each direction, one track apart, so
+# its edge holds them at 25% and the clock tree stays short. On a die sized for
+# one layer at two tracks (7%), the clock reached its receive registers so late
+# that hold repair on their input paths ran out of buffers.
+PIN_LAYERS_fabric_port_default = 1
+ifneq ($(PIN_LAYERS_$(CUT)),)
+  export IO_PLACER_H    = M4 M6
+  export IO_PLACER_V    = M5 M7
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
 
 # HOLD REPAIR
 # The front end's write buffer address paths into the fakeregfile macros missed hold
