@@ -62,6 +62,56 @@ TOP_ingress_default    = mkc_hn_ingress
 PARAMS_ingress_default =
 LIST_ingress_default   = rtl/mkc_home.f
 
+# The other units of the home at the default size. The tracker set, the egress and the
+# registers are two to four times what one layout can hold, so they are only timed here.
+# The data buffer's 1R1W RAM is tiled from the fakeregfile macros that every cut reads.
+TOP_hn_tracker_default    = mkc_hn_tracker
+PARAMS_hn_tracker_default =
+LIST_hn_tracker_default   = rtl/mkc_home.f
+
+TOP_hn_snoop_default    = mkc_hn_snoop
+PARAMS_hn_snoop_default =
+LIST_hn_snoop_default   = rtl/mkc_home.f
+
+TOP_hn_data_default    = mkc_hn_data
+PARAMS_hn_data_default =
+LIST_hn_data_default   = rtl/mkc_home.f
+
+TOP_hn_memory_default    = mkc_hn_memory
+PARAMS_hn_memory_default =
+LIST_hn_memory_default   = rtl/mkc_home.f
+
+TOP_hn_egress_default    = mkc_hn_egress
+PARAMS_hn_egress_default =
+LIST_hn_egress_default   = rtl/mkc_home.f
+
+TOP_hn_regs_default    = mkc_hn_regs
+PARAMS_hn_regs_default =
+LIST_hn_regs_default   = rtl/mkc_home.f
+
+# The egress at the default size is about 70,000 cells, most of it in the tracker picks
+# of every port. Its layout cut keeps the 132 trackers, so every pick keeps its width,
+# and has one CPU port.
+TOP_hn_egress_1port    = mkc_hn_egress
+PARAMS_hn_egress_1port = NUM_CPU_PORTS 1
+LIST_hn_egress_1port   = rtl/mkc_home.f
+
+# The tracker set at the default size is about 160,000 cells, almost all of it per
+# tracker. Its layout cut keeps the four eviction trackers and the per-tracker logic
+# at the default data width and port count, with 16 home and 8 bridge write trackers.
+TOP_hn_tracker_16x8x4    = mkc_hn_tracker
+PARAMS_hn_tracker_16x8x4 = HOME_TRACKERS 16 IO_WRITE_TRACKERS 8 EVICT_TRACKERS 4
+LIST_hn_tracker_16x8x4   = rtl/mkc_home.f
+
+# The whole home at the home_small and home_minpool sizes of the test configurations.
+TOP_home_small    = mkc_home
+PARAMS_home_small = DATA_WIDTH 256 NUM_CPU_PORTS 1 HOME_TRACKERS 8 IO_WRITE_TRACKERS 8 IO_WRITE_TAGS 8 EVICT_TRACKERS 1 SF_SETS 4 SF_WAYS 1 NUM_SLICES 1
+LIST_home_small   = rtl/mkc_home.f
+
+TOP_home_minpool    = mkc_home
+PARAMS_home_minpool = DATA_WIDTH 512 NUM_CPU_PORTS 5 HOME_TRACKERS 8 IO_WRITE_TRACKERS 8 IO_WRITE_TAGS 8 EVICT_TRACKERS 1 SF_SETS 16 SF_WAYS 2 NUM_SLICES 8
+LIST_home_minpool   = rtl/mkc_home.f
+
 ifeq ($(TOP_$(CUT)),)
   $(error unknown CUT $(CUT))
 endif
@@ -117,11 +167,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # stream and line address of every tracker, so their cuts have more pins than a 40%
 # core has room for on its edge, and they get larger dies. The fabric port's 10,137
 # pins need a perimeter of about 973 um, and the mixed containment cut's 4,945 pins
-# about 475 um.
+# about 475 um. The home's egress cut has 5,775 pins, which need about 554 um.
 UTIL_default     = 40
 UTIL_regs_default = 15
 UTIL_fabric_port_default = 25
 UTIL_containment_mixed = 30
+UTIL_hn_egress_1port = 17
 export CORE_UTILIZATION = $(or $(UTIL_$(CUT)),$(UTIL_default))
 export PLACE_DENSITY    = 0.60
 
