@@ -140,12 +140,13 @@ clean:
 	rm -rf $(BUILD)
 
 # SYNTH
-# Full default design through Yosys and the ASAP7 libraries, timed at 333 MHz.
+# The bridge and the home, each at its default size, through Yosys and the ASAP7
+# libraries, timed at 333 MHz.
 synth:
-	$(MAKE) -C syn BUILD=$(abspath $(BUILD))/synth
+	$(MAKE) -C syn synth BUILD=$(abspath $(BUILD))/synth
 
 # PNR
 # Reduced cuts of the design through the whole layout flow, one at a time,
-# then the report of every cut and the gate-level checks.
+# then the report of every cut and the gate-level checks of both blocks.
 pnr:
 	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/pnr

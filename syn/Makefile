@@ -1,11 +1,24 @@
 BUILD    ?= $(abspath ../build/synth)
 REPO     := $(abspath ..)
-SNAPSHOT := $(BUILD)/src
-REPORTS  := $(BUILD)/reports/asap7/mkc_iocu/base
-LOGS     := $(BUILD)/logs/asap7/mkc_iocu/base
+
+# BLOCKS
+# make synth takes each block at its default size through synthesis and timing in its
+# own folder, one after the other, and reports it.
+SYNTH_BLOCKS ?= bridge home
+BLOCK        ?= bridge
+CUT_bridge   := default
+CUT_home     := home_default
+TOP_bridge   := mkc_iocu
+TOP_home     := mkc_home
+BLOCK_CUT     = $(CUT_$(BLOCK))
+BLOCK_BUILD   = $(BUILD)/$(BLOCK)
+SNAPSHOT      = $(BLOCK_BUILD)/src
+VARIANT       = $(if $(filter default,$(BLOCK_CUT)),base,$(BLOCK_CUT))
+REPORTS       = $(BLOCK_BUILD)/reports/asap7/mkc_iocu/$(VARIANT)
+LOGS          = $(BLOCK_BUILD)/logs/asap7/mkc_iocu/$(VARIANT)
 
 FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/config.mk WORK_HOME=$(BUILD) RTL_ROOT=$(SNAPSHOT)
+	DESIGN_CONFIG=$(CURDIR)/config.mk CUT=$(BLOCK_CUT) WORK_HOME=$(BLOCK_BUILD) RTL_ROOT=$(SNAPSHOT)
 
 # Yosys's abc stalls when TMPDIR is a long path, so it is pinned to /tmp.
 export TMPDIR    := /tmp
@@ -15,10 +28,11 @@ export NUM_CORES ?= $(shell nproc)
 # Each cut is laid out in its own folder, one after the other, because two
 # layouts at once do not fit in memory. Every unit of the bridge is in one cut
 # of at most about 35,000 cells. The whole block at the small size is too large
-# to lay out, so it is only synthesized, for the gate-level checks.
+# to lay out, so it is only synthesized, for the gate-level checks. The home gets
+# the same checks at its own small size.
 PNR_CUTS  ?= order_16x24x4 frontend_small wr_tracker_32x8 rd_tracker_24x4 fabric_port_default \
 	containment_mixed regs_default
-GATE_CUT  ?= small
+GATE_CUTS ?= small home_small
 GATE_RUN  := $(REPO)/dv/gate/run.sh
 
 # Layouts run on four threads to leave cores and memory for other builds. The
@@ -29,17 +43,26 @@ CUT_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	NUM_CORES=$(PNR_CORES)
 CUT_RESULTS = $(BUILD)/$(CUT)/results/asap7/mkc_iocu/$(CUT)
 
-.PHONY: synth snapshot flow timing summary pnr cut_snapshot cut_synth cut_layout layout_report gate clean
+.PHONY: synth block_synth snapshot flow timing summary pnr cut_snapshot cut_synth cut_layout layout_report gate clean
 
-synth: snapshot
+# SYNTHESIS
+# The flow's output goes to a log per block, and the summary of each block is printed.
+# A block whose flow fails still gets its summary, which then fails on the missing figures.
+synth:
+	@mkdir -p $(BUILD); status=0; for block in $(SYNTH_BLOCKS); do \
+	  echo "synthesis of the $$block, log in $(BUILD)/$$block.log"; \
+	  $(MAKE) --no-print-directory block_synth BLOCK=$$block > $(BUILD)/$$block.log 2>&1 || status=1; \
+	  $(MAKE) --no-print-directory summary BLOCK=$$block || status=1; \
+	done; exit $$status
+
+block_synth: snapshot
 	$(MAKE) flow
 	$(MAKE) timing
-	$(MAKE) summary
 
 # SNAPSHOT
 # The flow reads a private copy of rtl/, so edits made during a long run do not reach it.
 snapshot:
-	rm -rf $(SNAPSHOT) $(BUILD)/results $(BUILD)/logs $(BUILD)/objects $(BUILD)/reports
+	rm -rf $(BLOCK_BUILD)
 	mkdir -p $(SNAPSHOT)
 	cp -r $(REPO)/rtl $(SNAPSHOT)/
 
@@ -50,7 +73,8 @@ timing:
 	$(FLOW) run RUN_SCRIPT=$(CURDIR)/timing.tcl RUN_LOG_NAME_STEM=2_timing
 
 summary:
-	python3 summary.py $(REPORTS) $(LOGS)
+	@if [ -z "$(TOP_$(BLOCK))" ]; then echo "FAIL synth $(BLOCK): unknown block"; exit 1; fi
+	python3 summary.py $(REPORTS) $(LOGS) $(TOP_$(BLOCK))
 
 # LAYOUT
 pnr:
@@ -59,9 +83,11 @@ pnr:
 	  $(MAKE) --no-print-directory cut_layout CUT=$$cut > $(BUILD)/$$cut.log 2>&1 || status=1; \
 	done; \
 	python3 layout_report.py $(BUILD) $(PNR_CUTS) || status=1; \
-	echo "synthesis of $(GATE_CUT), log in $(BUILD)/$(GATE_CUT).log"; \
-	$(MAKE) --no-print-directory cut_synth CUT=$(GATE_CUT) > $(BUILD)/$(GATE_CUT).log 2>&1 || status=1; \
-	$(MAKE) --no-print-directory gate CUT=$(GATE_CUT) || status=1; \
+	for cut in $(GATE_CUTS); do \
+	  echo "synthesis of $$cut, log in $(BUILD)/$$cut.log"; \
+	  $(MAKE) --no-print-directory cut_synth CUT=$$cut > $(BUILD)/$$cut.log 2>&1 || status=1; \
+	  $(MAKE) --no-print-directory gate CUT=$$cut || status=1; \
+	done; \
 	exit $$status
 
 cut_snapshot:
@@ -81,7 +107,7 @@ layout_report:
 
 # GATE LEVEL
 # The checks take the Yosys netlist of the cut, whose name is also its line in
-# dv/configs.list.
+# dv/configs.list. The script finds the block from the netlist's top module.
 gate:
 	@if [ ! -x $(GATE_RUN) ]; then \
 	  echo "FAIL gate: $(GATE_RUN) is missing"; exit 1; \

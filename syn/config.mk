@@ -103,14 +103,19 @@ TOP_hn_tracker_16x8x4    = mkc_hn_tracker
 PARAMS_hn_tracker_16x8x4 = HOME_TRACKERS 16 IO_WRITE_TRACKERS 8 EVICT_TRACKERS 4
 LIST_hn_tracker_16x8x4   = rtl/mkc_home.f
 
-# The whole home at the home_small and home_minpool sizes of the test configurations.
-TOP_home_small    = mkc_home
-PARAMS_home_small = DATA_WIDTH 256 NUM_CPU_PORTS 1 HOME_TRACKERS 8 IO_WRITE_TRACKERS 8 IO_WRITE_TAGS 8 EVICT_TRACKERS 1 SF_SETS 4 SF_WAYS 1 NUM_SLICES 1
-LIST_home_small   = rtl/mkc_home.f
+# The whole home, at its default size for make synth and at the small size for the
+# gate-level checks of make pnr.
+TOP_home_default    = mkc_home
+PARAMS_home_default = DATA_WIDTH 512 NUM_CPU_PORTS 4 HOME_TRACKERS 64 IO_WRITE_TRACKERS 64 \
+	IO_WRITE_TAGS 64 EVICT_TRACKERS 4 SF_SETS 1024 SF_WAYS 8 NUM_SLICES 8
+LIST_home_default   = rtl/mkc_home.f
+MACROS_home_default = fakeram_256x64 fakeram7_128x64
 
-TOP_home_minpool    = mkc_home
-PARAMS_home_minpool = DATA_WIDTH 512 NUM_CPU_PORTS 5 HOME_TRACKERS 8 IO_WRITE_TRACKERS 8 IO_WRITE_TAGS 8 EVICT_TRACKERS 1 SF_SETS 16 SF_WAYS 2 NUM_SLICES 8
-LIST_home_minpool   = rtl/mkc_home.f
+TOP_home_small    = mkc_home
+PARAMS_home_small = DATA_WIDTH 256 NUM_CPU_PORTS 1 HOME_TRACKERS 8 IO_WRITE_TRACKERS 8 \
+	IO_WRITE_TAGS 8 EVICT_TRACKERS 1 SF_SETS 4 SF_WAYS 1 NUM_SLICES 1
+LIST_home_small   = rtl/mkc_home.f
+MACROS_home_small = fakeram_256x64 fakeram7_128x64
 
 ifeq ($(TOP_$(CUT)),)
   $(error unknown CUT $(CUT))

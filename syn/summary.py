@@ -2,15 +2,28 @@ import re
 import sys
 from pathlib import Path
 
-UNITS = [
-    "u_frontend",
-    "u_order_engine",
-    "u_wr_tracker",
-    "u_rd_tracker",
-    "u_fabric_port",
-    "u_containment",
-    "u_regs",
-]
+# Unit instances of each block's top, in the order they are reported.
+UNITS = {
+    "mkc_iocu": [
+        "u_frontend",
+        "u_order_engine",
+        "u_wr_tracker",
+        "u_rd_tracker",
+        "u_fabric_port",
+        "u_containment",
+        "u_regs",
+    ],
+    "mkc_home": [
+        "u_ingress",
+        "u_pipeline",
+        "u_tracker",
+        "u_snoop",
+        "u_data",
+        "u_memory",
+        "u_egress",
+        "u_regs",
+    ],
+}
 CORNERS = ["WC", "BC"]
 SLACKS = ["setup_wns", "setup_tns", "hold_wns", "hold_tns"]
 REQUIRED = ["period_ps", "cells", "area_um2", "flops", "latches"] + [
@@ -94,12 +107,12 @@ def print_levels(title, levels, names, total):
               f"{level['area']:>10.1f}{level['macros']:>7}")
 
 
-def check_hierarchy(levels, values):
+def check_hierarchy(levels, values, units):
     problems = []
     top = levels.get("top")
     if top is None or str(top["cells"]) != values.get("cells"):
         problems.append("hierarchy total differs from the cell count")
-    for unit in UNITS:
+    for unit in units:
         if levels.get(unit, {}).get("cells", 0) == 0:
             problems.append(f"no cells under {unit}")
     return problems
@@ -130,9 +143,9 @@ def ns(value_ps):
     return f"{float(value_ps) / 1000:.3f}"
 
 
-def print_worst(title, rows):
+def print_worst(title, rows, units):
     print(title)
-    for unit in UNITS + ["top"]:
+    for unit in units + ["top"]:
         unit_rows = [row for row in rows[:WORST_COUNT] if unit_of(row[2]) == unit]
         if not unit_rows:
             continue
@@ -142,11 +155,16 @@ def print_worst(title, rows):
 
 
 def main():
+    if len(sys.argv) != 4 or sys.argv[3] not in UNITS:
+        print("FAIL synth: usage summary.py <reports> <logs> <top>, top one of " + ", ".join(UNITS))
+        return 1
     reports = Path(sys.argv[1])
     logs = Path(sys.argv[2])
+    top = sys.argv[3]
+    units_of_top = UNITS[top]
     summary = reports / "synth_summary.txt"
     if not summary.exists():
-        print(f"FAIL synth: {summary} is missing")
+        print(f"FAIL synth {top}: {summary} is missing")
         return 1
 
     values, macros, paths = read_summary(summary)
@@ -173,7 +191,7 @@ def main():
     registers = read_registers(register_path) if register_path.exists() else []
     if not registers:
         missing.append(REGISTER_FILE)
-    problems = check_hierarchy(levels, values) if levels else []
+    problems = check_hierarchy(levels, values, units_of_top) if levels else []
 
     # DESIGN
     timing = run_time(logs)
@@ -201,7 +219,7 @@ def main():
 
     # AREA
     total = levels.get("top", {}).get("cells", 0)
-    units = [unit for unit in UNITS if unit in levels]
+    units = [unit for unit in units_of_top if unit in levels]
     if total:
         levels["outside the units"] = {
             key: levels["top"][key] - sum(levels[unit][key] for unit in units)
@@ -219,7 +237,7 @@ def main():
     # UNITS
     print(f"{'unit':16}{'setup WNS WC':>14}{'failing setup':>15}{'failing hold BC':>17}")
     unit_worst = []
-    for unit in UNITS + ["top"]:
+    for unit in units_of_top + ["top"]:
         setup = [row for row in endpoints["setup"] if unit_of(row[2]) == unit]
         hold = [row for row in endpoints["hold"] if unit_of(row[2]) == unit]
         if not setup and not hold:
@@ -236,16 +254,18 @@ def main():
     for unit, (slack, start, end) in unit_worst:
         print(f"  {unit:16}{ns(slack):>8} ns  {start}  ->  {end}")
 
-    print_worst(f"worst {WORST_COUNT} setup endpoints at WC, by unit", endpoints["setup"])
-    print_worst(f"worst {WORST_COUNT} hold endpoints at BC, by unit", endpoints["hold"])
+    print_worst(f"worst {WORST_COUNT} setup endpoints at WC, by unit", endpoints["setup"],
+                units_of_top)
+    print_worst(f"worst {WORST_COUNT} hold endpoints at BC, by unit", endpoints["hold"],
+                units_of_top)
 
     if missing:
-        print("FAIL synth: no figure for " + ", ".join(missing))
+        print(f"FAIL synth {top}: no figure for " + ", ".join(missing))
         return 1
     if problems:
-        print("FAIL synth: " + ", ".join(problems))
+        print(f"FAIL synth {top}: " + ", ".join(problems))
         return 1
-    print("PASS synth: every report section present")
+    print(f"PASS synth {top}: every report section present")
     return 0
 
 
