@@ -796,6 +796,10 @@ RAMs and state
      - 132 x about 60 bits
      - Flops
      -
+   * - Timeout deadlines
+     - 132 x 3 x 18 bits
+     - Flops
+     - Several trackers can open a phase in one cycle
    * - Snoop queues and pending bits
      - 4 x 8 entries, 132 x 4 bits
      - Flops

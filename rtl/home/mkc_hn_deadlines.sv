@@ -69,6 +69,8 @@ module mkc_hn_deadlines
   end
 
   // PER TRACKER
+  // The deadlines are reset so that they are built as flops. Several trackers can arm in one
+  // cycle, which a RAM with one write port could not take.
   deadline_t      deadline_q [NUM_TRACKERS][PHASES];
   mkc_hn_phases_t armed_q [NUM_TRACKERS];
   mkc_hn_phases_t fired_q [NUM_TRACKERS];
@@ -79,23 +81,17 @@ module mkc_hn_deadlines
 
     assign delivered = deliver & (fire_index == INDEX_W'(i));
 
-    always_ff @(posedge clk) begin
-      for (int unsigned p = 0; p < PHASES; p++) begin
-        if (phase_arm[i][p]) begin
-          deadline_q[i][p] <= base_q[p];
-        end
-      end
-    end
-
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        armed_q[i] <= '0;
-        fired_q[i] <= '0;
+        deadline_q[i] <= '{default: '0};
+        armed_q[i]    <= '0;
+        fired_q[i]    <= '0;
       end else begin
         for (int unsigned p = 0; p < PHASES; p++) begin
           if (phase_arm[i][p]) begin
-            armed_q[i][p] <= enable_q[p];
-            fired_q[i][p] <= 1'b0;
+            deadline_q[i][p] <= base_q[p];
+            armed_q[i][p]    <= enable_q[p];
+            fired_q[i][p]    <= 1'b0;
           end else if (delivered && fire_phases[p]) begin
             fired_q[i][p] <= 1'b1;
           end
