@@ -175,21 +175,33 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # about 475 um. The home's egress cut has 5,775 pins, which need about 554 um.
 UTIL_default     = 40
 UTIL_regs_default = 15
-UTIL_fabric_port_default = 25
+UTIL_fabric_port_default = 22
 UTIL_containment_mixed = 30
 UTIL_hn_egress_1port = 17
 export CORE_UTILIZATION = $(or $(UTIL_$(CUT)),$(UTIL_default))
-export PLACE_DENSITY    = 0.60
+DENSITY_default = 0.60
+DENSITY_fabric_port_default = 0.45
+export PLACE_DENSITY    = $(or $(DENSITY_$(CUT)),$(DENSITY_default))
 
 # The fabric port's pins go on two layers in each direction, one track apart, so
-# its edge holds them at 25% and the clock tree stays short. On a die sized for
+# its edge holds them at 22% and the clock tree stays short. On a die sized for
 # one layer at two tracks (7%), the clock reached its receive registers so late
-# that hold repair on their input paths ran out of buffers.
+# that hold repair on their input paths ran out of buffers. At 25% and a density
+# of 0.60 its cells packed against the pins of the read line addresses, and global
+# routing overflowed there, so its cells are spread to 0.45.
 PIN_LAYERS_fabric_port_default = 1
 ifneq ($(PIN_LAYERS_$(CUT)),)
   export IO_PLACER_H    = M4 M6
   export IO_PLACER_V    = M5 M7
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
+# The flow's metrics reports after each stage took over 40 minutes on the fabric
+# port, most of it in the power report. They are not part of the result, which
+# syn/layout.tcl and syn/layout_report.py judge.
+SKIP_METRICS_fabric_port_default = 1
+ifneq ($(SKIP_METRICS_$(CUT)),)
+  export SKIP_REPORT_METRICS = 1
 endif
 
 # HOLD REPAIR
