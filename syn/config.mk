@@ -211,3 +211,16 @@ endif
 # repairs hold to a margin of 20 ps in every repair step.
 HOLD_MARGIN_frontend_small = 20
 export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(CUT)),0)
+
+# The data buffer writes its macros from its input ports through the SECDED encoder.
+# The macro clock pins sit late on the clock tree, while the ports' minimum delay
+# counts from the ideal edge, so about 1,450 macro data pins missed hold by up to
+# 169 ps after the clock tree, and their repair needs more buffers than the 20% of
+# the cut's cells that repair_timing allows by default. Its repair may add buffers up to 60% of the cut. The hold checks and
+# port delays are unchanged.
+HOLD_BUFFERS_hn_data_default = 60
+ifneq ($(HOLD_BUFFERS_$(CUT)),)
+  export HOLD_BUFFER_PERCENT  = $(HOLD_BUFFERS_$(CUT))
+  export PRE_CTS_TCL          = $(SYN_DIR)/hold_repair.tcl
+  export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_repair.tcl
+endif
