@@ -716,20 +716,30 @@ channel. The credit counters of the I/O port are cleared while
 pulses (``eg_tk_grant_sent``, ``eg_tk_completion_sent``, ``eg_tk_data_sent``)
 are asserted in the pick cycle.
 
+A pick runs only over the trackers that can send on its port. Only home
+trackers send data, a write tracker answers the I/O port alone, and an
+eviction tracker sends nothing. The picks of a CPU port and the data pick
+therefore cover the home trackers, and those of the I/O port also cover the
+write trackers. The checker asserts these properties of the want records.
+
 The data channel is shared by all ports through the data buffer's one read
 port:
 
-* A round robin over every tracker with a data want picks one flit per cycle,
-  takes the data credit of its port and holds the pick in a register until the
-  buffer accepts the read. The flit header waits in a four-entry queue in read
-  order and meets its row when ``dt_eg_response_q`` returns it.
+* A round robin over the home trackers with a data want picks one flit per
+  cycle, takes the data credit of its port and holds the pick in a register
+  until the buffer accepts the read. The flit header waits in a four-entry
+  queue in read order and meets its row when ``dt_eg_response_q`` returns it.
 * A flit with a non-data error reads nothing, because its row may never have
   been written. It leaves from the pick register in a cycle in which its port
   has no buffer response.
 * An R beat for a tracker that wants the bypass goes to its port's TX
   register in the cycle it is at ``mem_all_r_q``, when the port has a credit
-  and neither of the above needs the register. The bypass has the port's
-  credit before the buffer pick.
+  and neither of the above needs the register.
+
+While any tracker of a port wants the bypass, the buffer pick leaves the
+port's last data credit to it. The pick then never waits for the tracker
+lookup of the R beat in its own cycle, because the lookup and the round robin
+together do not fit in one cycle at 3.0 ns.
 
 A buffer response or a waiting non-data flit for the I/O port that a link
 reset overtakes is marked and dropped, so nothing reaches the bridge without a

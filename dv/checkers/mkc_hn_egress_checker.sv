@@ -3,10 +3,12 @@ module mkc_hn_egress_checker
   import mkc_fabric_pkg::*;
   import mkc_home_pkg::*;
 #(
-  parameter int unsigned NUM_PORTS      = 5,
-  parameter int unsigned NUM_TRACKERS   = 132,
-  parameter int unsigned INFLIGHT_DEPTH = 4,
-  parameter int unsigned INFLIGHT_W     = 3
+  parameter int unsigned NUM_PORTS         = 5,
+  parameter int unsigned NUM_TRACKERS      = 132,
+  parameter int unsigned HOME_TRACKERS     = 64,
+  parameter int unsigned IO_WRITE_TRACKERS = 64,
+  parameter int unsigned INFLIGHT_DEPTH    = 4,
+  parameter int unsigned INFLIGHT_W        = 3
 ) (
   input logic                    clk,
   input logic                    rst_n,
@@ -79,6 +81,30 @@ module mkc_hn_egress_checker
     endproperty
     assert property (p_data_wanted)
     else $error("data flit sent for tracker %0d without a want", t);
+
+    // The picks run over the trackers that can send on each port.
+    if (t < HOME_TRACKERS) begin : g_home
+      property p_data_or_bypass;
+        @(posedge clk) disable iff (!rst_n) !(want[t].data && want[t].data_bypass);
+      endproperty
+      assert property (p_data_or_bypass)
+      else $error("home tracker %0d wants a buffer flit and the bypass", t);
+    end else if (t < HOME_TRACKERS + IO_WRITE_TRACKERS) begin : g_write
+      property p_write_sends;
+        @(posedge clk) disable iff (!rst_n)
+        !want[t].data && !want[t].data_bypass &&
+        (!(want[t].grant || want[t].completion) || want[t].port == IO_PORT);
+      endproperty
+      assert property (p_write_sends)
+      else $error("write tracker %0d wants data or a port other than the I/O port", t);
+    end else begin : g_evict
+      property p_evict_silent;
+        @(posedge clk) disable iff (!rst_n)
+        !want[t].grant && !want[t].completion && !want[t].data && !want[t].data_bypass;
+      endproperty
+      assert property (p_evict_silent)
+      else $error("eviction tracker %0d wants to send", t);
+    end
   end
 
   // BUFFER READS
@@ -104,10 +130,12 @@ module mkc_hn_egress_checker
 endmodule
 
 bind mkc_hn_egress mkc_hn_egress_checker #(
-  .NUM_PORTS      (NUM_PORTS),
-  .NUM_TRACKERS   (NUM_TRACKERS),
-  .INFLIGHT_DEPTH (INFLIGHT_DEPTH),
-  .INFLIGHT_W     (INFLIGHT_W)
+  .NUM_PORTS         (NUM_PORTS),
+  .NUM_TRACKERS      (NUM_TRACKERS),
+  .HOME_TRACKERS     (HOME_TRACKERS),
+  .IO_WRITE_TRACKERS (IO_WRITE_TRACKERS),
+  .INFLIGHT_DEPTH    (INFLIGHT_DEPTH),
+  .INFLIGHT_W        (INFLIGHT_W)
 ) u_checker (
   .clk              (clk),
   .rst_n            (rst_n),

@@ -74,7 +74,8 @@ module mkc_hn_egress
 );
 
   localparam int unsigned IO = NUM_CPU_PORTS;  // I/O port index in per-port arrays
-  localparam int unsigned FLAT_W = $clog2(NUM_TRACKERS);
+  localparam int unsigned IO_SENDERS = HOME_TRACKERS + IO_WRITE_TRACKERS;
+  localparam int unsigned HOME_INDEX_W = (HOME_TRACKERS > 1) ? $clog2(HOME_TRACKERS) : 1;
   localparam int unsigned PORT_INDEX_W = $clog2(NUM_PORTS + 1);
   localparam int unsigned INFLIGHT_DEPTH = 4;  // buffer reads between acceptance and response
   localparam int unsigned INFLIGHT_W = $clog2(INFLIGHT_DEPTH + 1);
@@ -88,7 +89,6 @@ module mkc_hn_egress
   localparam int unsigned CHANNELS = 3;
 
   typedef logic [CREDIT_W-1:0] mkc_hn_credit_t;
-  typedef logic [FLAT_W-1:0] mkc_hn_flat_t;
   typedef logic [PORT_INDEX_W-1:0] mkc_hn_port_index_t;
 
   localparam mkc_hn_port_index_t IO_INDEX = mkc_hn_port_index_t'(IO);
@@ -125,21 +125,6 @@ module mkc_hn_egress
     mkc_tag_t           tag;
     logic               beat;
   } mkc_hn_flit_t;
-
-  function automatic mkc_hn_tracker_t identity(int unsigned flat);
-    mkc_hn_tracker_t id;
-    if (flat < HOME_TRACKERS) begin
-      id = '{kind: HN_KIND_HOME, index: mkc_hn_index_t'(flat)};
-    end else if (flat < HOME_TRACKERS + IO_WRITE_TRACKERS) begin
-      id = '{kind: HN_KIND_IO_WRITE, index: mkc_hn_index_t'(flat - HOME_TRACKERS)};
-    end else begin
-      id = '{
-          kind: HN_KIND_EVICT,
-          index: mkc_hn_index_t'(flat - HOME_TRACKERS - IO_WRITE_TRACKERS)
-      };
-    end
-    return id;
-  endfunction
 
   // Port numbers of the error log to per-port array indices, NUM_PORTS for none.
   function automatic mkc_hn_port_index_t port_index(mkc_hn_port_t port);
@@ -206,19 +191,30 @@ module mkc_hn_egress
   end
 
   // WANT DECODE
-  // Each tracker's port as a one-hot over the per-port arrays.
-  logic [NUM_TRACKERS-1:0] want_at [NUM_PORTS];
-  logic [NUM_TRACKERS-1:0] want_grant;
-  logic [NUM_TRACKERS-1:0] want_completion;
-  logic [NUM_TRACKERS-1:0] want_data;
+  // Only home trackers send data, and a write tracker answers the I/O port alone, so the
+  // picks of the CPU ports and the data pick run over the home trackers, and those of the
+  // I/O port over the write trackers as well. Eviction trackers send nothing.
+  logic [IO_SENDERS-1:0]    want_at [NUM_PORTS];
+  logic [IO_SENDERS-1:0]    want_grant;
+  logic [IO_SENDERS-1:0]    want_completion;
+  logic [HOME_TRACKERS-1:0] want_data;
+  logic [HOME_TRACKERS-1:0] want_bypass;
 
-  for (genvar t = 0; t < NUM_TRACKERS; t++) begin : g_want
+  for (genvar t = 0; t < IO_SENDERS; t++) begin : g_want
     assign want_grant[t]      = tk_all_want_q[t].grant;
     assign want_completion[t] = tk_all_want_q[t].completion;
-    assign want_data[t]       = tk_all_want_q[t].data;
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-      assign want_at[p][t] = (port_index(tk_all_want_q[t].port) == mkc_hn_port_index_t'(p));
+      if (t < HOME_TRACKERS) begin : g_home
+        assign want_at[p][t] = (port_index(tk_all_want_q[t].port) == mkc_hn_port_index_t'(p));
+      end else begin : g_write
+        assign want_at[p][t] = (p == IO);
+      end
     end
+  end
+
+  for (genvar t = 0; t < HOME_TRACKERS; t++) begin : g_want_data
+    assign want_data[t]   = tk_all_want_q[t].data;
+    assign want_bypass[t] = tk_all_want_q[t].data_bypass;
   end
 
   // REQUEST CHANNEL
@@ -233,9 +229,13 @@ module mkc_hn_egress
   logic [NUM_PORTS-1:0]    grant_taken;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_req
-    logic [NUM_TRACKERS-1:0] grant_request;
+    localparam int unsigned SENDERS = (p == IO) ? IO_SENDERS : HOME_TRACKERS;
+    localparam int unsigned SENDER_W = (SENDERS > 1) ? $clog2(SENDERS) : 1;
+
+    logic [SENDERS-1:0]      grant_request;
     logic                    grant_valid;
-    logic [FLAT_W-1:0]       grant_index;
+    logic [SENDERS-1:0]      grant_pick;
+    logic [SENDER_W-1:0]     grant_index;
     logic [REQ_SOURCES-1:0]  source_request;
     logic [REQ_SOURCES-1:0]  source_grant;
     logic                    source_valid;
@@ -244,19 +244,21 @@ module mkc_hn_egress
     mkc_hn_snoop_message_t   snoop_head;
     mkc_hn_tx_req_t          req_d;
 
-    assign grant_request = want_grant & want_at[p];
+    assign grant_request = SENDERS'(want_grant & want_at[p]);
 
     mkc_rr_arbiter #(
-      .N(NUM_TRACKERS)
+      .N(SENDERS)
     ) u_grant_pick (
       .clk     (clk),
       .rst_n   (rst_n),
       .req_i   (grant_request),
       .take_i  (grant_taken[p]),
       .valid_o (grant_valid),
-      .grant_o (grant_onehot[p]),
+      .grant_o (grant_pick),
       .index_o (grant_index)
     );
+
+    assign grant_onehot[p] = NUM_TRACKERS'(grant_pick);
 
     if (p == IO) begin : g_no_snoop
       assign snoop_head = '0;
@@ -287,10 +289,8 @@ module mkc_hn_egress
 
     always_comb begin
       grant_tag = '0;
-      for (int unsigned t = 0; t < NUM_TRACKERS; t++) begin
-        if (grant_onehot[p][t]) begin
-          grant_tag |= tk_all_want_q[t].tag;
-        end
+      for (int unsigned t = 0; t < SENDERS; t++) begin
+        grant_tag |= tk_all_want_q[t].tag & {TAG_W{grant_pick[t]}};
       end
     end
 
@@ -337,9 +337,13 @@ module mkc_hn_egress
   logic [NUM_PORTS-1:0]    completion_taken;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_rsp
-    logic [NUM_TRACKERS-1:0] completion_request;
+    localparam int unsigned SENDERS = (p == IO) ? IO_SENDERS : HOME_TRACKERS;
+    localparam int unsigned SENDER_W = (SENDERS > 1) ? $clog2(SENDERS) : 1;
+
+    logic [SENDERS-1:0]      completion_request;
     logic                    completion_valid;
-    logic [FLAT_W-1:0]       completion_index;
+    logic [SENDERS-1:0]      completion_pick;
+    logic [SENDER_W-1:0]     completion_index;
     logic [RSP_SOURCES-1:0]  source_request;
     logic [RSP_SOURCES-1:0]  source_grant;
     logic                    source_valid;
@@ -348,19 +352,21 @@ module mkc_hn_egress
     mkc_fab_status_e         completion_status;
     mkc_hn_tx_rsp_t          rsp_d;
 
-    assign completion_request = want_completion & want_at[p];
+    assign completion_request = SENDERS'(want_completion & want_at[p]);
 
     mkc_rr_arbiter #(
-      .N(NUM_TRACKERS)
+      .N(SENDERS)
     ) u_completion_pick (
       .clk     (clk),
       .rst_n   (rst_n),
       .req_i   (completion_request),
       .take_i  (completion_taken[p]),
       .valid_o (completion_valid),
-      .grant_o (completion_onehot[p]),
+      .grant_o (completion_pick),
       .index_o (completion_index)
     );
+
+    assign completion_onehot[p] = NUM_TRACKERS'(completion_pick);
 
     assign source_request[RSP_COMPLETION] = completion_valid;
     assign source_request[RSP_RETRY]      = in_eg_retry_q[p].valid;
@@ -386,12 +392,11 @@ module mkc_hn_egress
     always_comb begin
       completion_tag    = '0;
       completion_status = FAB_OK;
-      for (int unsigned t = 0; t < NUM_TRACKERS; t++) begin
-        if (completion_onehot[p][t]) begin
-          completion_tag |= tk_all_want_q[t].tag;
-          completion_status = mkc_fab_status_e'(completion_status |
-                                                tk_all_want_q[t].completion_status);
-        end
+      for (int unsigned t = 0; t < SENDERS; t++) begin
+        completion_tag |= tk_all_want_q[t].tag & {TAG_W{completion_pick[t]}};
+        completion_status = mkc_fab_status_e'(completion_status |
+                                              (tk_all_want_q[t].completion_status &
+                                               {$bits(mkc_fab_status_e) {completion_pick[t]}}));
       end
     end
 
@@ -436,7 +441,7 @@ module mkc_hn_egress
   end
 
   // DATA CHANNEL
-  // A buffer read is picked over every tracker, registered, and issued from the register.
+  // A buffer read is picked over the home trackers, registered, and issued from the register.
   // Its response goes to the port two cycles after the read is accepted. A flit with a
   // non-data error needs no read and leaves from the register when its port has no response.
   // An R beat for a tracker waiting on memory goes out directly when its port is free.
@@ -447,10 +452,10 @@ module mkc_hn_egress
   logic [NUM_PORTS-1:0]  response_at;
 
   typedef struct packed {
-    logic         valid;
-    logic         nondata;
-    mkc_hn_flat_t flat;
-    mkc_hn_flit_t flit;
+    logic          valid;
+    logic          nondata;
+    mkc_hn_index_t index;
+    mkc_hn_flit_t  flit;
   } mkc_hn_pick_t;
 
   mkc_hn_pick_t          pick_q;
@@ -470,69 +475,67 @@ module mkc_hn_egress
   end
 
   // R BYPASS
-  mkc_hn_flat_t         beat_flat;
-  logic                 beat_known;
-  mkc_hn_tx_want_t      beat_want;
-  mkc_hn_port_index_t   beat_port;
-  logic                 bypass;
-  logic [NUM_PORTS-1:0] bypass_at;
+  // The beat's want record and port are AND-OR selects, in parallel with the buffer pick.
+  mkc_hn_index_t            beat_index;
+  logic                     beat_home;
+  logic [HOME_TRACKERS-1:0] beat_onehot;
+  mkc_hn_tx_want_t          beat_want;
+  logic [NUM_PORTS-1:0]     beat_at;
+  logic [NUM_PORTS-1:0]     port_free;
+  logic                     bypass;
+  logic [NUM_PORTS-1:0]     bypass_at;
 
-  assign beat_flat  = mkc_hn_flat_t'(mkc_hn_flat(mem_all_r_q.id, HOME_TRACKERS,
-                                                 IO_WRITE_TRACKERS));
-  assign beat_known = (mem_all_r_q.id.kind == HN_KIND_HOME) &
-                      (32'(mem_all_r_q.id.index) < HOME_TRACKERS);
+  assign beat_index = mem_all_r_q.id.index;
+  assign beat_home  = mem_all_r_q.valid & (mem_all_r_q.id.kind == HN_KIND_HOME);
+
+  for (genvar t = 0; t < HOME_TRACKERS; t++) begin : g_beat
+    assign beat_onehot[t] = beat_home & (beat_index == mkc_hn_index_t'(t));
+  end
 
   always_comb begin
     beat_want = '0;
-    for (int unsigned t = 0; t < NUM_TRACKERS; t++) begin
-      if (beat_flat == mkc_hn_flat_t'(t)) begin
-        beat_want = tk_all_want_q[t];
-      end
+    for (int unsigned t = 0; t < HOME_TRACKERS; t++) begin
+      beat_want |= tk_all_want_q[t] & {$bits(mkc_hn_tx_want_t) {beat_onehot[t]}};
     end
-  end
-
-  assign beat_port = port_index(beat_want.port);
-
-  always_comb begin
-    bypass = 1'b0;
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      if (beat_port == mkc_hn_port_index_t'(p)) begin
-        bypass = may_send[p] & (credit_q[CHANNEL_DAT][p] != '0) & ~response_at[p] & ~nondata_at[p];
-      end
-    end
-    bypass = bypass & mem_all_r_q.valid & beat_known & beat_want.data_bypass & ~beat_want.data;
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_bypass_at
-    assign bypass_at[p] = bypass & (beat_port == mkc_hn_port_index_t'(p));
+    assign beat_at[p]   = |(beat_onehot & want_at[p][HOME_TRACKERS-1:0]);
+    assign port_free[p] = may_send[p] & (credit_q[CHANNEL_DAT][p] != '0) & ~response_at[p] &
+                          ~nondata_at[p];
   end
 
+  assign bypass    = beat_want.data_bypass & ~beat_want.data & (|(beat_at & port_free));
+  assign bypass_at = beat_at & {NUM_PORTS{bypass}};
+
   // BUFFER READ PICK
-  // An R bypass has the port's credit first, so the pick needs one more.
-  logic [NUM_PORTS-1:0]    port_open;
-  logic [NUM_TRACKERS-1:0] data_request;
-  logic                    data_valid;
-  logic [NUM_TRACKERS-1:0] data_onehot;
-  logic [FLAT_W-1:0]       data_index;
-  logic                    data_fire;
-  mkc_hn_tx_want_t         data_want;
-  mkc_hn_port_index_t      data_port;
+  // While a tracker of a port waits for its R beat, the pick leaves the port's last data
+  // credit to the bypass. This keeps the beat of the same cycle out of the pick's path.
+  logic [NUM_PORTS-1:0]     bypass_wait_at;
+  logic [NUM_PORTS-1:0]     port_open;
+  logic [HOME_TRACKERS-1:0] data_request;
+  logic                     data_valid;
+  logic [HOME_TRACKERS-1:0] data_onehot;
+  logic [HOME_INDEX_W-1:0]  data_index;
+  logic                     data_fire;
+  mkc_hn_tx_want_t          data_want;
+  mkc_hn_port_index_t       data_port;
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_open
-    assign port_open[p] = may_send[p] & (credit_q[CHANNEL_DAT][p] > CREDIT_W'(bypass_at[p]));
+    assign bypass_wait_at[p] = |(want_bypass & want_at[p][HOME_TRACKERS-1:0]);
+    assign port_open[p]      = may_send[p] &
+                               (credit_q[CHANNEL_DAT][p] > CREDIT_W'(bypass_wait_at[p]));
   end
 
   always_comb begin
     data_request = '0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      if (port_open[p]) begin
-        data_request |= want_data & want_at[p];
-      end
+      data_request |= want_data & want_at[p][HOME_TRACKERS-1:0] & {HOME_TRACKERS{port_open[p]}};
     end
   end
 
   mkc_rr_arbiter #(
-    .N(NUM_TRACKERS)
+    .N(HOME_TRACKERS)
   ) u_data_pick (
     .clk     (clk),
     .rst_n   (rst_n),
@@ -545,10 +548,8 @@ module mkc_hn_egress
 
   always_comb begin
     data_want = '0;
-    for (int unsigned t = 0; t < NUM_TRACKERS; t++) begin
-      if (data_onehot[t]) begin
-        data_want = tk_all_want_q[t];
-      end
+    for (int unsigned t = 0; t < HOME_TRACKERS; t++) begin
+      data_want |= tk_all_want_q[t] & {$bits(mkc_hn_tx_want_t) {data_onehot[t]}};
     end
   end
 
@@ -570,7 +571,7 @@ module mkc_hn_egress
       pick_d = '{
           valid: 1'b1,
           nondata: (data_want.data_status == FAB_NONDATA_ERR),
-          flat: mkc_hn_flat_t'(data_index),
+          index: mkc_hn_index_t'(data_index),
           flit: '{
               dropped: 1'b0,
               port: data_port,
@@ -594,23 +595,18 @@ module mkc_hn_egress
   always_comb begin
     eg_dt_read       = '0;
     eg_dt_read.valid = pick_q.valid & ~pick_q.nondata;
-    eg_dt_read.id    = identity(int'(pick_q.flat));
+    eg_dt_read.id    = '{kind: HN_KIND_HOME, index: pick_q.index};
     eg_dt_read.line  = DBUF_OWN;
     eg_dt_read.merge = 1'b0;
     eg_dt_read.beat  = pick_q.flit.beat;
   end
 
-  always_comb begin
-    eg_tk_data_sent = '0;
-    if (data_fire) begin
-      eg_tk_data_sent = data_onehot;
-    end
-    for (int unsigned t = 0; t < NUM_TRACKERS; t++) begin
-      if (bypass && beat_flat == mkc_hn_flat_t'(t)) begin
-        eg_tk_data_sent[t] = 1'b1;
-      end
-    end
-  end
+  // A tracker never wants a buffer flit and the bypass at once, so the two never meet.
+  logic [HOME_TRACKERS-1:0] data_sent;
+
+  assign data_sent       = (data_onehot & {HOME_TRACKERS{data_fire}}) |
+                           (beat_onehot & {HOME_TRACKERS{bypass}});
+  assign eg_tk_data_sent = NUM_TRACKERS'(data_sent);
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_data_credit
     assign credit_used[CHANNEL_DAT][p] = data_fire & (data_port == mkc_hn_port_index_t'(p));
@@ -768,7 +764,7 @@ module mkc_hn_egress
   assign unused_fields = ^{req_q[IO].line_addr, req_q[IO].id[HN_ID_W-1:TAG_W], dat_q[IO].state,
                            response.id, response.beat, response.uncorrectable, mem_all_r_q.last,
                            beat_want.grant, beat_want.completion, beat_want.completion_status,
-                           beat_want.data_beat, beat_want.data_status, data_want.grant,
+                           beat_want.data_beat, beat_want.data_status, beat_want.port, data_want.grant,
                            data_want.completion, data_want.completion_status, data_want.data,
                            data_want.data_bypass};
 
