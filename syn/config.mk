@@ -89,9 +89,9 @@ TOP_hn_regs_default    = mkc_hn_regs
 PARAMS_hn_regs_default =
 LIST_hn_regs_default   = rtl/mkc_home.f
 
-# The egress at the default size is about 70,000 cells, most of it in the tracker picks
-# of every port. Its layout cut keeps the 132 trackers, so every pick keeps its width,
-# and has one CPU port.
+# The egress at the default size is about 41,000 cells, most of it in the tracker picks
+# of every port. Its layout cut keeps every tracker, so each pick keeps its width, and
+# has one CPU port.
 TOP_hn_egress_1port    = mkc_hn_egress
 PARAMS_hn_egress_1port = NUM_CPU_PORTS 1
 LIST_hn_egress_1port   = rtl/mkc_home.f
@@ -177,7 +177,7 @@ UTIL_default     = 40
 UTIL_regs_default = 15
 UTIL_fabric_port_default = 22
 UTIL_containment_mixed = 30
-UTIL_hn_egress_1port = 17
+UTIL_hn_egress_1port = 12
 export CORE_UTILIZATION = $(or $(UTIL_$(CUT)),$(UTIL_default))
 DENSITY_default = 0.60
 DENSITY_fabric_port_default = 0.45
