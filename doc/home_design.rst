@@ -605,6 +605,14 @@ which is bypassed when empty. Credits go out only after
 ``pl_in_init_done_q``, and for the I/O port also only while
 ``io_link_rst_n`` is high and the port is clean.
 
+The queue is a head register with a ring in ``mkc_ram_1r1w`` behind it. The
+RAM is read in every cycle at the entry that will be oldest in the next cycle,
+so the head reloads from the RAM output without a wait. An entry written in the
+cycle it is read comes out stale, so a register keeps a copy of it for one
+cycle. At the default sizes only the data rings (7 x 604 bits per port) are
+over the wrapper's 4,096-bit threshold, and each takes ten
+``fakeregfile_64x64`` macros. The other rings are flops.
+
 Tag tables are indexed by tag and hold a tracker index. An entry is live when
 that tracker is busy and its own record of port and tag names the entry, so a
 tracker that frees needs no table write. Responses and data flits look up
@@ -673,6 +681,13 @@ together. Numbers are compared by their difference, and a new refusal waits
 at the head of its lane while the waiting numbers would span half the number
 space. The request pick takes one head per cycle among the
 ports, round robin, and takes its tracker in the same cycle.
+
+The even and odd places of a port's number queue are two ``mkc_ram_1r1w`` of
+128 numbers. Both are read in every cycle at the first and second places of
+the next cycle, because a reserve and a shared tracker can take the two oldest
+refusals of a port in one cycle. A number written in the cycle it is read is
+the one given out in the cycle before, so it is taken from the counter. At the
+default sizes each RAM holds 1,664 bits and is built from flops.
 
 On a link reset the ingress raises ``in_all_link_down``, applies the
 acknowledges already in its queue, drops the port's refusals, reserves and

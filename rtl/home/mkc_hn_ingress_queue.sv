@@ -1,4 +1,4 @@
-// Receive queue of one ingress channel: a head register with a ring behind it.
+// Receive queue of one ingress channel: a head register with a RAM ring behind it.
 module mkc_hn_ingress_queue #(
   parameter int unsigned WIDTH = 64,
   parameter int unsigned DEPTH = 8,  // head register included
@@ -28,8 +28,8 @@ module mkc_hn_ingress_queue #(
   output logic [MARK_W-1:0] head_mark
 );
 
-  logic [WIDTH-1:0]   ring_q [RING];
   logic [PTR_W-1:0]   read_ptr_q;
+  logic [PTR_W-1:0]   read_ptr_d;
   logic [PTR_W-1:0]   write_ptr_q;
   logic [LEVEL_W-1:0] level_q;
   logic               ring_empty;
@@ -37,6 +37,10 @@ module mkc_hn_ingress_queue #(
   logic               head_free;
   logic               push;
   logic               pop;
+  logic [WIDTH-1:0]   ring_read;
+  logic               fresh;
+  logic               fresh_q;        // the oldest ring entry was written last cycle
+  logic [WIDTH-1:0]   fresh_data_q;
 
   function automatic logic [PTR_W-1:0] advance(logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(RING - 1)) ? '0 : ptr + 1'b1;
@@ -48,7 +52,7 @@ module mkc_hn_ingress_queue #(
   assign ring_full  = (level_q == LEVEL_W'(RING));
   assign head_free  = ~head_valid_q | take;
   assign head_load  = ~flush & head_free & (~ring_empty | in_valid);
-  assign next_data  = ring_empty ? in_data : ring_q[read_ptr_q];
+  assign next_data  = ring_empty ? in_data : (fresh_q ? fresh_data_q : ring_read);
   assign pop        = head_load & ~ring_empty;
   assign push       = ~flush & in_valid & ~(head_load & ring_empty);
   assign overflow   = push & ring_full & ~pop;
@@ -69,6 +73,8 @@ module mkc_hn_ingress_queue #(
   end
 
   // RING
+  assign read_ptr_d = pop ? advance(read_ptr_q) : read_ptr_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_ptr_q  <= '0;
@@ -82,18 +88,42 @@ module mkc_hn_ingress_queue #(
       if (push) begin
         write_ptr_q <= advance(write_ptr_q);
       end
-      if (pop) begin
-        read_ptr_q <= advance(read_ptr_q);
-      end
+      read_ptr_q <= read_ptr_d;
       if (push != pop) begin
         level_q <= push ? level_q + 1'b1 : level_q - 1'b1;
       end
     end
   end
 
+  // The RAM is read every cycle at the oldest entry of the next cycle, so that entry is at its
+  // output when the head frees. A row is never read in the cycle it is written, so an entry
+  // that is oldest in the cycle after its write comes from a register instead.
+  mkc_ram_1r1w #(
+    .WIDTH (WIDTH),
+    .DEPTH (RING)
+  ) u_ring (
+    .clk       (clk),
+    .wr_en_i   (push),
+    .wr_addr_i (write_ptr_q),
+    .wr_data_i (in_data),
+    .rd_en_i   (~fresh),
+    .rd_addr_i (read_ptr_d),
+    .rd_data_o (ring_read)
+  );
+
+  assign fresh = push & (write_ptr_q == read_ptr_d);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q <= 1'b0;
+    end else begin
+      fresh_q <= fresh;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (push) begin
-      ring_q[write_ptr_q] <= in_data;
+    if (fresh) begin
+      fresh_data_q <= in_data;
     end
   end
 

@@ -146,21 +146,14 @@ module mkc_hn_refusal_list
     localparam int unsigned PTR_W = TAG_W;
 
     logic [PORTS-1:0] oldest;
-    logic [SEQ_W-1:0] number_q [PORTS][DEPTH];
     logic [PTR_W-1:0] read_q [PORTS];
     logic [PTR_W-1:0] write_q [PORTS];
     logic [SEQ_W-1:0] next_number_q;
+    logic [SEQ_W-1:0] last_number;  // given out last cycle
     logic [SEQ_W-1:0] candidate_number [PORTS];
     logic [PORTS-1:0] unused_oldest_onehot;
     logic [SEQ_W-1:0] oldest_number;
     logic             wait_new;
-
-    for (genvar p = 0; p < PORTS; p++) begin : g_candidate
-      logic [PTR_W-1:0] second;
-
-      assign second              = read_q[p] + 1'b1;
-      assign candidate_number[p] = reserve_old[p] ? number_q[p][second] : number_q[p][read_q[p]];
-    end
 
     // Numbers are compared by their difference, which is correct while the waiting numbers
     // span less than half the number space. refuse_ok_q keeps them there.
@@ -193,32 +186,76 @@ module mkc_hn_refusal_list
     assign oldest_number = candidate_number[oldest_port];
     assign wait_new      = refuse & ~reserve_new[refuse_port];
 
+    // NUMBER QUEUES
+    // The even and odd places of a port's queue sit in two RAMs, which are read every cycle at
+    // the first and second places of the next cycle. A row is never read in the cycle it is
+    // written, so a number needed in the cycle after its write is taken from the counter,
+    // which has moved one past it.
+    assign last_number = next_number_q - 1'b1;
+
     for (genvar p = 0; p < PORTS; p++) begin : g_queue
       logic             push;
       logic [PTR_W-1:0] popped;
+      logic [PTR_W-1:0] read_d;
+      logic [PTR_W-1:0] second_d;
+      logic [1:0]       fresh;
+      logic [1:0]       fresh_q;  // first or second number written last cycle
+      logic [SEQ_W-1:0] bank_read [2];
+      logic [SEQ_W-1:0] first_number;
+      logic [SEQ_W-1:0] second_number;
 
-      assign push   = wait_new & (refuse_port == PORT_SEL_W'(p));
-      assign popped = PTR_W'(reserve_old[p]) + PTR_W'(serve & (serve_port == PORT_SEL_W'(p)));
+      assign push     = wait_new & (refuse_port == PORT_SEL_W'(p));
+      assign popped   = PTR_W'(reserve_old[p]) + PTR_W'(serve & (serve_port == PORT_SEL_W'(p)));
+      assign read_d   = drop_hit[p] ? write_q[p] : read_q[p] + popped;
+      assign second_d = read_d + 1'b1;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           read_q[p]  <= '0;
           write_q[p] <= '0;
-        end else if (drop_hit[p]) begin
-          read_q[p] <= write_q[p];
         end else begin
-          read_q[p] <= read_q[p] + popped;
-          if (push) begin
+          read_q[p] <= read_d;
+          if (push && !drop_hit[p]) begin
             write_q[p] <= write_q[p] + 1'b1;
           end
         end
       end
 
-      always_ff @(posedge clk) begin
-        if (push) begin
-          number_q[p][write_q[p]] <= next_number_q;
+      for (genvar b = 0; b < 2; b++) begin : g_bank
+        logic             write;
+        logic [PTR_W-2:0] read_address;
+
+        assign write        = push & (int'(write_q[p][0]) == b);
+        assign read_address = (int'(read_d[0]) == b) ? read_d[PTR_W-1:1] : second_d[PTR_W-1:1];
+
+        mkc_ram_1r1w #(
+          .WIDTH (SEQ_W),
+          .DEPTH (DEPTH / 2)
+        ) u_numbers (
+          .clk       (clk),
+          .wr_en_i   (write),
+          .wr_addr_i (write_q[p][PTR_W-1:1]),
+          .wr_data_i (next_number_q),
+          .rd_en_i   (~(write && write_q[p][PTR_W-1:1] == read_address)),
+          .rd_addr_i (read_address),
+          .rd_data_o (bank_read[b])
+        );
+      end
+
+      assign fresh[0] = push & (write_q[p] == read_d);
+      assign fresh[1] = push & (write_q[p] == second_d);
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fresh_q <= '0;
+        end else begin
+          fresh_q <= fresh;
         end
       end
+
+      assign first_number        = fresh_q[0] ? last_number : bank_read[read_q[p][0]];
+      assign second_number       = fresh_q[1] ? last_number : bank_read[~read_q[p][0]];
+      assign candidate_number[p] = reserve_old[p] ? second_number : first_number;
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
