@@ -96,12 +96,20 @@ TOP_hn_egress_1port    = mkc_hn_egress
 PARAMS_hn_egress_1port = NUM_CPU_PORTS 1
 LIST_hn_egress_1port   = rtl/mkc_home.f
 
+# The snoop unit at the default size is about 40,000 cells with over a nanosecond of
+# setup slack before placement. Its layout cut has 16 home, 8 bridge write and 4
+# eviction trackers at the default data width and port count.
+TOP_hn_snoop_16x8x4    = mkc_hn_snoop
+PARAMS_hn_snoop_16x8x4 = HOME_TRACKERS 16 IO_WRITE_TRACKERS 8 EVICT_TRACKERS 4
+LIST_hn_snoop_16x8x4   = rtl/mkc_home.f
+
 # The tracker set at the default size is about 160,000 cells, almost all of it per
-# tracker. Its layout cut keeps the four eviction trackers and the per-tracker logic
-# at the default data width and port count, with 16 home and 8 bridge write trackers.
-TOP_hn_tracker_16x8x4    = mkc_hn_tracker
-PARAMS_hn_tracker_16x8x4 = HOME_TRACKERS 16 IO_WRITE_TRACKERS 8 EVICT_TRACKERS 4
-LIST_hn_tracker_16x8x4   = rtl/mkc_home.f
+# tracker, and meets setup by 0.76 ns before placement. Its layout cut keeps the
+# per-tracker logic at the default data width and port count, with 8 home, 8 bridge
+# write and 2 eviction trackers.
+TOP_hn_tracker_8x8x2    = mkc_hn_tracker
+PARAMS_hn_tracker_8x8x2 = HOME_TRACKERS 8 IO_WRITE_TRACKERS 8 EVICT_TRACKERS 2
+LIST_hn_tracker_8x8x2   = rtl/mkc_home.f
 
 # The whole home, at its default size for make synth and at the small size for the
 # gate-level checks of make pnr.
