@@ -27,6 +27,7 @@ localparam int WAIT_LIMIT = 20000;
 `include "tb_home_tests_victims.svh"
 `include "tb_home_tests_err_queued.svh"
 `include "tb_home_tests_err_runs.svh"
+`include "tb_home_tests_queues.svh"
 
 // TEST SETUP
 // Test defaults are set before the plusargs are read, so a run line can still override them.
@@ -37,6 +38,7 @@ function automatic void configure_test();
   configure_victim_test();
   configure_err_queued_test();
   configure_err_runs_test();
+  configure_queue_test();
   case (cfg.test)
     "rand": begin
       cfg.io_ops    = 600;
@@ -113,6 +115,10 @@ task automatic run_test();
   end
   if (is_err_runs_test(cfg.test)) begin
     run_err_runs_test();
+    return;
+  end
+  if (is_queue_test(cfg.test)) begin
+    run_queue_test();
     return;
   end
   case (cfg.test)
