@@ -89,7 +89,10 @@ parent.
      - Free vectors, refusal order, reserves and grant order of one pool
    * - ``mkc_hn_hazard_cam``
      - Pipeline
-     - Line, chain and way record of every tracker, the release pick
+     - Searches over every entry, the release pick and the way masks
+   * - ``mkc_hn_hazard_entry``
+     - Hazard CAM
+     - Line, chain and way record of one tracker
    * - ``mkc_hn_sf_bank``
      - Pipeline
      - One bank, its way columns and its write queue
@@ -184,7 +187,7 @@ Hazard CAM and wait chains
 
 The CAM has one entry per tracker of every kind (132 entries of 42 line bits
 at the default sizes). Each entry holds the line, whether it holds the line or
-waits, whether it is the tail, the flat index of its successor, the way record
+waits, whether it is the tail, the flat index of its predecessor, the way record
 (valid and way) and the opcode and port that the decide stage needs when the
 entry re-enters. ``pl_all_line_q`` exports the line of every entry, so other
 units take a tracker's line from it instead of keeping their own copy.
@@ -198,7 +201,7 @@ starve the pending entry whose progress frees their way. A waiter that the track
 leads its chain (the link reset abandons waiting bridge transactions) is
 unlinked, with its predecessor taking its successor. The trackers free at most
 one waiting entry per cycle to keep the unlink to one CAM search on the
-successor field.
+predecessor field.
 
 A request that finds no way and no victim, or a victim but no free eviction
 tracker, gives the line to its successor and goes to the tail of the chain.
@@ -210,6 +213,14 @@ in that cycle hands the tail to its predecessor first, and a new request
 joining the line in that cycle goes behind the request that gave up. With no
 successor the request keeps the line and re-enters when any tracker frees or
 any filter write is taken, because only those events can make a way qualify.
+
+Each entry is its own module (``mkc_hn_hazard_entry``) with its three line
+compares, its predecessor's free bit, its chain and way record updates and its
+match flops. The CAM module keeps what spans the entries: the index and field
+of the matching tail, the unlinked waiter and the picked entry, each an AND-OR
+over a one-hot vector, and the way masks of the compare stage. We keep the
+entries apart because ABC took over 40 minutes to map the whole CAM as one
+module, while the whole pipeline now synthesizes in about 15 minutes.
 
 Ways, holds and victims
 -----------------------

@@ -18,6 +18,7 @@ rtl/home/mkc_hn_ingress_request.sv
 rtl/home/mkc_hn_ingress_response.sv
 rtl/home/mkc_hn_ingress_data.sv
 rtl/home/mkc_hn_ingress.sv
+rtl/home/mkc_hn_hazard_entry.sv
 rtl/home/mkc_hn_hazard_cam.sv
 rtl/home/mkc_hn_sf_queue.sv
 rtl/home/mkc_hn_sf_bank.sv

@@ -69,6 +69,8 @@ module mkc_hn_hazard_cam
 );
 
   localparam int unsigned N = NUM_TRACKERS;
+  localparam int unsigned ID_W = $bits(mkc_hn_tracker_t);
+  localparam int unsigned OP_W = $bits(mkc_hn_op_e);
 
   typedef logic [FLAT_W-1:0] flat_t;
 
@@ -90,13 +92,12 @@ module mkc_hn_hazard_cam
   } cam_entry_t;
 
   cam_entry_t                entry_q [N];
-  cam_entry_t                entry_d [N];
-  mkc_line_addr_t            line_d [N];
   logic [N-1:0]              set_match_q;     // entries of the compare item's set
-  logic [N-1:0]              line_match_q;    // entries on the compare item's line
-  logic [N-1:0]              c_line_match;
-  logic                      recent_event_q;  // a free or an update in the last cycle
   logic [N-1:0]              same_line_q;     // entries on the decide item's line
+  /* verilator lint_off UNUSEDSIGNAL */  // kept for the formal bench, which checks every entry
+  logic [N-1:0]              line_match_q;    // entries on the compare item's line
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      recent_event_q;  // a free or an update in the last cycle
   mkc_hn_tracker_t           id_of [N];
 
   // HAZARD MATCH
@@ -110,7 +111,6 @@ module mkc_hn_hazard_cam
   logic                      decide_match;
   logic                      h_write;
   logic                      h_write_line;
-  logic [N-1:0]              write_line_match;
   logic                      n_waiting;
   flat_t                     n_pred;
   logic                      n_record;
@@ -125,17 +125,13 @@ module mkc_hn_hazard_cam
   logic                      unlink_pred_freeing;
 
   // CHAIN EVENTS
-  logic [N-1:0]              pred_freeing;
-  logic [N-1:0]              successor_of_unlink;
   logic [N-1:0]              successor_of_decide;
-  logic [N-1:0]              released;
   logic                      decide_has_successor;
   logic                      any_free;
   logic                      retry_now;
   logic [N-1:0]              pick_candidates;
   logic [N-1:0]              pick_onehot;
   logic                      pick_found;
-  logic [N-1:0]              give_up_released;
 
   // GIVE-UP JOIN
   logic                      give_up_join;    // the decide item goes behind its line's tail
@@ -158,7 +154,83 @@ module mkc_hn_hazard_cam
     end
   end
 
-  for (genvar e = 0; e < N; e++) begin : g_state
+  // ENTRIES
+  // Each entry is its own module, so synthesis maps the CAM one entry at a time.
+  for (genvar e = 0; e < N; e++) begin : g_entry
+    mkc_hn_hazard_entry #(
+      .NUM_TRACKERS (N),
+      .INDEX        (e),
+      .SF_SETS      (SF_SETS)
+    ) u_entry (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .h_write               (h_write),
+      .h_flat                (h_flat),
+      .h_line                (h_line),
+      .h_op                  (h_op),
+      .h_port                (h_port),
+      .tail_freeing          (tail_freeing),
+      .tail_unlinked         (tail_unlinked),
+      .n_waiting             (n_waiting),
+      .n_pred                (n_pred),
+      .n_record              (n_record),
+      .n_way                 (n_way),
+      .tail_match            (tail_match[e]),
+      .c_capture             (c_capture),
+      .c_line                (c_line),
+      .h_line_is_c           (h_line == c_line),
+      .h_set_is_c            (h_line[SET_BITS-1:0] == c_line[SET_BITS-1:0]),
+      .m_capture             (m_capture),
+      .m_valid               (m_valid),
+      .h_line_is_m           (h_line == m_line),
+      .d_fire                (d_fire),
+      .d_done                (d_done),
+      .d_flat                (d_flat),
+      .d_give_up             (d_give_up),
+      .d_record              (d_record),
+      .d_line_record         (d_line_record),
+      .d_hold                (d_hold),
+      .d_way                 (d_way),
+      .d_evict               (d_evict),
+      .d_evict_flat          (d_evict_flat),
+      .d_evict_line          (d_evict_line),
+      .successor_of_decide   (successor_of_decide[e]),
+      .give_up_join          (give_up_join),
+      .join_pred             (join_pred),
+      .join_behind_decide    (join_behind_decide),
+      .retry_now             (retry_now),
+      .line_tail             (line_tail[e]),
+      .free                  (free),
+      .any_free              (any_free),
+      .write_valid           (write_valid),
+      .write_flat            (write_flat),
+      .write_freeing         (write_freeing),
+      .write_line            (write_line),
+      .unlink_valid          (unlink_valid),
+      .unlink_flat           (unlink_flat),
+      .unlink_pred           (unlink_pred),
+      .unlink_tail           (unlink_tail),
+      .unlink_pred_freeing   (unlink_pred_freeing),
+      .unlink_pred_is_decide (unlink_pred == d_flat),
+      .unlink_onehot         (unlink_onehot[e]),
+      .pick_taken            (pick_valid & pick_onehot[e]),
+      .busy_q                (entry_q[e].busy),
+      .waiting_q             (entry_q[e].waiting),
+      .pending_q             (entry_q[e].pending),
+      .parked_q              (entry_q[e].parked),
+      .tail_q                (entry_q[e].tail),
+      .pred_q                (entry_q[e].pred),
+      .record_q              (entry_q[e].record),
+      .hold_q                (entry_q[e].hold),
+      .way_q                 (entry_q[e].way),
+      .op_q                  (entry_q[e].op),
+      .port_q                (entry_q[e].port),
+      .line_q                (line_q[e]),
+      .set_match_q           (set_match_q[e]),
+      .line_match_q          (line_match_q[e]),
+      .same_line_q           (same_line_q[e])
+    );
+
     assign busy_q[e] = entry_q[e].busy;
   end
 
@@ -172,12 +244,9 @@ module mkc_hn_hazard_cam
     unlink_pred  = '0;
     unlink_tail  = 1'b0;
     for (int unsigned e = 0; e < N; e++) begin
-      unlink_onehot[e] = free[e] & entry_q[e].busy & entry_q[e].waiting;
-      if (unlink_onehot[e]) begin
-        unlink_flat |= flat_t'(e);
-        unlink_pred |= entry_q[e].pred;
-        unlink_tail |= entry_q[e].tail;
-      end
+      unlink_flat |= flat_t'(e) & {FLAT_W{unlink_onehot[e]}};
+      unlink_pred |= entry_q[e].pred & {FLAT_W{unlink_onehot[e]}};
+      unlink_tail |= entry_q[e].tail & unlink_onehot[e];
     end
   end
 
@@ -191,12 +260,9 @@ module mkc_hn_hazard_cam
     tail_record = 1'b0;
     tail_way    = '0;
     for (int unsigned e = 0; e < N; e++) begin
-      tail_match[e] = entry_q[e].busy & entry_q[e].tail & (line_q[e] == h_line);
-      if (tail_match[e]) begin
-        tail_flat |= flat_t'(e);
-        tail_record |= entry_q[e].record;
-        tail_way |= entry_q[e].way;
-      end
+      tail_flat |= flat_t'(e) & {FLAT_W{tail_match[e]}};
+      tail_record |= entry_q[e].record & tail_match[e];
+      tail_way |= entry_q[e].way & {SF_WAY_W{tail_match[e]}};
     end
   end
 
@@ -238,36 +304,10 @@ module mkc_hn_hazard_cam
 
   assign h_wait = h_new & n_waiting;
 
-  // FREEING WRITES
-  // A freeing write clears the record of every entry on its line, waiters included, because a
-  // waiter can come to lead its chain without a lookup of its own when the waiters ahead of it
-  // are abandoned.
+  // A new request on the line of a freeing write starts with no record.
   assign h_write_line = write_valid & write_freeing & (write_line == h_line);
 
-  always_comb begin
-    for (int unsigned e = 0; e < N; e++) begin
-      write_line_match[e] = write_valid & write_freeing & (line_q[e] == write_line);
-    end
-  end
-
-  // RELEASES
-  // A waiter goes when its predecessor frees. Behind an unlinked waiter, it goes only when
-  // that waiter's own predecessor frees in the same cycle.
-  always_comb begin
-    for (int unsigned e = 0; e < N; e++) begin
-      pred_freeing[e] = free[entry_q[e].pred];
-      successor_of_unlink[e] = unlink_valid & entry_q[e].busy & entry_q[e].waiting & ~free[e]
-                             & (entry_q[e].pred == unlink_flat);
-      successor_of_decide[e] = entry_q[e].busy & entry_q[e].waiting & ~free[e]
-                             & (successor_of_unlink[e] ? (unlink_pred == d_flat)
-                                                       : (entry_q[e].pred == d_flat));
-      released[e] = entry_q[e].busy & entry_q[e].waiting & ~free[e]
-                  & (successor_of_unlink[e] ? unlink_pred_freeing : pred_freeing[e]);
-    end
-  end
-
   assign decide_has_successor = |successor_of_decide;
-  assign give_up_released     = {N{d_fire & d_give_up}} & successor_of_decide;
 
   // GIVE-UP JOIN
   // A request that gives up with a waiter behind it joins its line's tail at once, so the line
@@ -279,10 +319,7 @@ module mkc_hn_hazard_cam
   always_comb begin
     line_tail_flat = '0;
     for (int unsigned e = 0; e < N; e++) begin
-      line_tail[e] = same_line_q[e] & entry_q[e].busy & entry_q[e].tail & ~free[e];
-      if (line_tail[e]) begin
-        line_tail_flat |= flat_t'(e);
-      end
+      line_tail_flat |= flat_t'(e) & {FLAT_W{line_tail[e]}};
     end
   end
 
@@ -319,211 +356,23 @@ module mkc_hn_hazard_cam
     pick_port    = '0;
     pick_line    = '0;
     for (int unsigned e = 0; e < N; e++) begin
-      if (pick_onehot[e]) begin
-        pick_id |= id_of[e];
-        pick_op = mkc_hn_op_e'(pick_op | entry_q[e].op);
-        pick_port |= entry_q[e].port;
-        pick_line |= line_q[e];
-      end
-    end
-  end
-
-  // NEXT STATE
-  always_comb begin
-    for (int unsigned e = 0; e < N; e++) begin
-      logic self_decide;
-      logic self_write;
-      logic self_h;
-      logic evict_create;
-
-      entry_d[e]   = entry_q[e];
-      line_d[e]    = line_q[e];
-      self_h       = h_write && h_flat == flat_t'(e);
-      self_decide  = d_fire && d_flat == flat_t'(e);
-      self_write   = write_valid && write_flat == flat_t'(e);
-      evict_create = d_evict && d_evict_flat == flat_t'(e);
-
-      // chain
-      if (tail_match[e] && h_write && !tail_freeing) begin
-        entry_d[e].tail = 1'b0;
-      end
-      if (unlink_tail && unlink_pred == flat_t'(e)) begin
-        entry_d[e].tail = !(h_write && tail_unlinked);
-      end
-      if (successor_of_unlink[e]) begin
-        entry_d[e].pred = unlink_pred;
-      end
-      if (released[e] || give_up_released[e]) begin
-        entry_d[e].waiting = 1'b0;
-        entry_d[e].pending = 1'b1;
-      end
-
-      // parked holders try again once anything could have made a way qualify
-      if (entry_q[e].parked && (any_free || write_valid || !entry_q[e].tail)) begin
-        entry_d[e].parked  = 1'b0;
-        entry_d[e].pending = 1'b1;
-      end
-      if (pick_valid && pick_onehot[e]) begin
-        entry_d[e].pending = 1'b0;
-      end
-
-      // way record
-      if (d_done && same_line_q[e] && !self_decide) begin
-        entry_d[e].record = d_line_record;
-        entry_d[e].way    = d_way;
-      end
-      if (self_write) begin
-        entry_d[e].hold = 1'b0;
-      end
-      if (write_line_match[e]) begin
-        entry_d[e].record = 1'b0;
-      end
-
-      // decide
-      if (self_decide) begin
-        entry_d[e].record = d_record & ~d_give_up;
-        entry_d[e].hold   = d_hold & ~d_give_up;
-        entry_d[e].way    = d_way;
-        if (give_up_join) begin
-          entry_d[e].waiting = 1'b1;
-          entry_d[e].pending = 1'b0;
-          entry_d[e].parked  = 1'b0;
-          entry_d[e].pred    = join_pred;
-          entry_d[e].tail    = !join_behind_decide;
-        end else if (d_give_up) begin
-          entry_d[e].pending = retry_now;
-          entry_d[e].parked  = !retry_now;
-        end
-      end
-      if (give_up_join && join_pred == flat_t'(e)) begin
-        entry_d[e].tail = 1'b0;
-      end
-      if (evict_create) begin
-        entry_d[e] = '{
-            busy: 1'b1,
-            waiting: 1'b0,
-            pending: 1'b0,
-            parked: 1'b0,
-            tail: 1'b1,
-            pred: '0,
-            record: 1'b1,
-            hold: 1'b0,
-            way: d_way,
-            op: HN_OP_BACK_INVALIDATE,
-            port: NO_PORT
-        };
-        line_d[e] = d_evict_line;
-      end
-
-      // hazard stage write of a new request
-      if (self_h) begin
-        entry_d[e].busy    = 1'b1;
-        entry_d[e].waiting = n_waiting;
-        entry_d[e].pending = 1'b0;
-        entry_d[e].parked  = 1'b0;
-        entry_d[e].tail    = 1'b1;
-        entry_d[e].pred    = n_pred;
-        entry_d[e].record  = n_record;
-        entry_d[e].way     = n_way;
-        entry_d[e].hold    = 1'b0;
-        entry_d[e].op      = h_op;
-        entry_d[e].port    = h_port;
-        line_d[e]          = h_line;
-      end
-
-      if (free[e]) begin
-        entry_d[e].busy    = 1'b0;
-        entry_d[e].waiting = 1'b0;
-        entry_d[e].pending = 1'b0;
-        entry_d[e].parked  = 1'b0;
-        entry_d[e].tail    = 1'b0;
-        entry_d[e].record  = 1'b0;
-        entry_d[e].hold    = 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int unsigned e = 0; e < N; e++) begin
-        entry_q[e] <= '0;
-      end
-    end else begin
-      for (int unsigned e = 0; e < N; e++) begin
-        entry_q[e] <= entry_d[e];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned e = 0; e < N; e++) begin
-      line_q[e] <= line_d[e];
+      pick_id |= id_of[e] & {ID_W{pick_onehot[e]}};
+      pick_op = mkc_hn_op_e'(pick_op | (entry_q[e].op & {OP_W{pick_onehot[e]}}));
+      pick_port |= entry_q[e].port & {PORT_W{pick_onehot[e]}};
+      pick_line |= line_q[e] & {LINE_ADDR_W{pick_onehot[e]}};
     end
   end
 
   // WAY MASKS
-  // Matches are taken as the item leaves the correct stage, counting a request written in the
-  // same cycle. An entry allocated later cannot set a record or hold before this item has
-  // decided. Entries on the item's own line are left out, because their records can only name
-  // the way the lookup itself finds, or a way that line has since left. A waiter's copy of its
-  // line's record is not counted, because the entry ahead of it on the line carries it.
-  always_comb begin
-    for (int unsigned e = 0; e < N; e++) begin
-      if (h_write && h_flat == flat_t'(e)) begin
-        c_line_match[e] = (h_line == c_line);
-      end else begin
-        c_line_match[e] = entry_q[e].busy & (line_q[e] == c_line);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      set_match_q  <= '0;
-      line_match_q <= '0;
-    end else if (c_capture) begin
-      line_match_q <= c_line_match & ~free;
-      for (int unsigned e = 0; e < N; e++) begin
-        set_match_q[e] <= entry_q[e].busy & (line_q[e][SET_BITS-1:0] == c_line[SET_BITS-1:0])
-                        & ~c_line_match[e];
-        if (h_write && h_flat == flat_t'(e)) begin
-          set_match_q[e] <= (h_line[SET_BITS-1:0] == c_line[SET_BITS-1:0]) & ~c_line_match[e];
-        end
-      end
-    end else begin
-      line_match_q <= line_match_q & ~free;
-    end
-  end
-
   always_comb begin
     m_hold_mask   = '0;
     m_record_mask = '0;
     for (int unsigned e = 0; e < N; e++) begin
       for (int unsigned w = 0; w < SF_WAYS; w++) begin
-        if (set_match_q[e] && entry_q[e].way == mkc_hn_way_t'(w)) begin
-          m_hold_mask[w] |= entry_q[e].hold;
-          m_record_mask[w] |= entry_q[e].record & ~entry_q[e].waiting;
-        end
+        m_hold_mask[w] |= set_match_q[e] & (entry_q[e].way == mkc_hn_way_t'(w)) & entry_q[e].hold;
+        m_record_mask[w] |= set_match_q[e] & (entry_q[e].way == mkc_hn_way_t'(w))
+                          & entry_q[e].record & ~entry_q[e].waiting;
       end
-    end
-  end
-
-  // Every entry on the decide item's line takes its record, so whichever of them holds the line
-  // next already has it. A request joining in the capture cycle is counted too. An entry that
-  // frees leaves both match vectors, so a request that takes its tracker later on another line
-  // is not given this line's record.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      same_line_q <= '0;
-    end else if (m_capture) begin
-      for (int unsigned e = 0; e < N; e++) begin
-        same_line_q[e] <= m_valid & line_match_q[e] & ~free[e];
-        if (h_write && h_flat == flat_t'(e) && h_line == m_line) begin
-          same_line_q[e] <= m_valid;
-        end
-      end
-    end else begin
-      same_line_q <= same_line_q & ~free;
     end
   end
 

@@ -5,6 +5,7 @@ rtl/common/mkc_secded_dec.sv
 rtl/common/mkc_find_first.sv
 rtl/common/mkc_rr_arbiter.sv
 rtl/common/mkc_ram_1rw.sv
+rtl/home/mkc_hn_hazard_entry.sv
 rtl/home/mkc_hn_hazard_cam.sv
 rtl/home/mkc_hn_sf_queue.sv
 rtl/home/mkc_hn_sf_bank.sv
