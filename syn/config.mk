@@ -227,6 +227,11 @@ export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(CUT)),0)
 # the cut's cells that repair_timing allows by default. Its repair may add buffers up to 60% of the cut. The hold checks and
 # port delays are unchanged.
 HOLD_BUFFERS_hn_data_default = 60
+
+# The fabric port registers the data of every receive channel straight from its
+# ports, and on its 22% core those registers sit late on the clock tree. Their
+# hold repair stopped at the default allowance with 9,142 buffers and -79 ps left.
+HOLD_BUFFERS_fabric_port_default = 40
 ifneq ($(HOLD_BUFFERS_$(CUT)),)
   export HOLD_BUFFER_PERCENT  = $(HOLD_BUFFERS_$(CUT))
   export PRE_CTS_TCL          = $(SYN_DIR)/hold_repair.tcl
