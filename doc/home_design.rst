@@ -824,10 +824,18 @@ RAMs and state
      - 132 x about 70 bits
      - Flops
      - Line, chain, way record, opcode and port
-   * - RX queues
-     - 5 ports x 8 data entries of about 600 bits
-     - Flops
-     - The largest flop array
+   * - RX data queues
+     - 5 ports x 7 entries of 604 bits
+     - 50 ``fakeregfile_64x64``
+     - 1R1W, read ahead of the head
+   * - Other RX queues
+     - 5 ports, under 4,096 bits each
+     - Flops through ``mkc_ram_1r1w``
+     - Below the wrapper's macro threshold
+   * - Refusal numbers
+     - 5 ports x 256 x 13 bits
+     - Flops through ``mkc_ram_1r1w``
+     - Even and odd places in two RAMs, read together
    * - Tracker records
      - 132 x about 60 bits
      - Flops
