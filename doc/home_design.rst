@@ -105,6 +105,13 @@ parent.
    * - ``mkc_hn_deadlines``
      - Trackers
      - The timeout wheel over every tracker and phase
+   * - ``mkc_hn_log``
+     - Registers
+     - Event intake, holding registers, the error log FIFO, registered event
+       counts
+   * - ``mkc_hn_log_complete``
+     - Registers
+     - The tracker lookup of one event source that can name a tracker
    * - ``mkc_ram_1rw``
      - ``rtl/common``
      - One-port RAM wrapper over the ASAP7 fakeram macros, for the filter
@@ -784,18 +791,64 @@ Registers and errors
 ====================
 
 The registers unit follows the map of *Mackerel home interface*, section
-"Registers", with offsets in the package. Each event type has one holding
-register, loaded with the first event of the type in a cycle, and the log
-takes one record per cycle from the holding registers in turn. The other
-events of the cycle, the ingress channels and ports behind its two records
-included, are counted in ``COUNTER`` and ``LOG_OVERFLOW`` at once. The status bit of an
-event is therefore set in the cycle after the event reaches the unit, whatever
-the log is doing, and a held record that finds the log full is lost within one
-round of the holding registers (12 cycles). An
-event with ``from_tracker`` set is completed from ``pl_all_line_q`` and
-``tk_all_want_q`` of the tracker it names when it enters its holding register.
-The timeouts go to the trackers as ``rg_tk_snoop_timeout``,
-``rg_tk_mem_timeout`` and ``rg_tk_req_timeout``.
+"Registers", with offsets in the package. The timeouts go to the trackers as
+``rg_tk_snoop_timeout``, ``rg_tk_mem_timeout`` and ``rg_tk_req_timeout``.
+
+Error events enter ``mkc_hn_log`` as one array of sources, in the order
+ingress, pipeline, trackers, snoop unit, data buffer and memory port. Each
+source carries the types its port is for in the package, and the checker
+flags an event of any other type.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Source
+     - Types
+     - Names a tracker
+   * - ``in_rg_err[0]``
+     - ``ERR_PROTOCOL``
+     - no
+   * - ``in_rg_err[1]``
+     - ``EVT_DATA_POISON``
+     - yes
+   * - ``pl_rg_err[0]``, ``pl_rg_err[1]``
+     - ``EVT_SF_SEC``, ``ERR_SF_DED``
+     - yes
+   * - ``tk_rg_err[0]`` to ``tk_rg_err[2]``
+     - ``ERR_MEM_READ``, ``ERR_MEM_WRITE``, ``EVT_MEM_POISON``
+     - yes
+   * - ``tk_rg_err[3]``
+     - The three timeouts
+     - yes
+   * - ``sn_rg_err``, ``mem_rg_err``
+     - ``ERR_PROTOCOL``
+     - no
+   * - ``dt_rg_err[0]``, ``dt_rg_err[1]``
+     - ``EVT_DBUF_SEC``, ``ERR_DBUF_DED``
+     - yes
+
+An event with ``from_tracker`` set is completed from ``pl_all_line_q`` and
+``tk_all_want_q`` of the tracker it names in the cycle it reaches the unit,
+because a tracker that frees may take a new line a few cycles later. Every
+source that can name a tracker has its own lookup, an AND-OR over a one-hot
+select of the 132 trackers, so the nine lookups are most of the unit's area.
+Only ``ERR_PROTOCOL`` has more than one source, and a find-first over them
+picks the record of the cycle.
+
+Each event type has one holding register, loaded in the same cycle with the
+first event of the type, and the log takes one record per cycle from the
+holding registers in turn. A held record that finds the log full is lost
+within one round of the holding registers (12 cycles).
+
+The event counts of the cycle are registered before they reach the counters
+and the status. A register holds, per type, whether it had an event and how
+many, the ingress channels and ports behind its two records included, and the
+number of events lost at a full holding register or at a full log. In the next
+cycle they set the ``INT_STATUS`` bits and add to ``COUNTER`` and
+``LOG_OVERFLOW``. The status bit of an event is therefore set two cycles after
+the event reaches the unit, whatever the log is doing, and a 32-bit saturating
+add never follows the event inputs in one cycle.
 
 RAMs and state
 ==============
@@ -901,8 +954,9 @@ these paths.
      - 4
    * - Failing memory response to ``irq``
      - R register (0), done event (1), tracker event register (2), holding
-       register (3), status bit (4), ``irq`` (5)
-     - 5
+       register and event count register (3), status bit (4), ``irq``
+       register (5), at the port (6)
+     - 6
      - 16
 
 The stages deep enough to need their own cycle at 3.0 ns are the hazard

@@ -33,5 +33,7 @@ rtl/home/mkc_hn_snoop.sv
 rtl/home/mkc_hn_data.sv
 rtl/home/mkc_hn_memory.sv
 rtl/home/mkc_hn_egress.sv
+rtl/home/mkc_hn_log_complete.sv
+rtl/home/mkc_hn_log.sv
 rtl/home/mkc_hn_regs.sv
 rtl/mkc_home.sv

@@ -58,7 +58,6 @@ module mkc_hn_regs
                                     DT_ERR_PORTS + MEM_ERR_PORTS;
   localparam int unsigned SOURCE_COUNT_W = $clog2(SOURCES + IN_CHANNELS);
   localparam int unsigned TYPE_W = $clog2(NUM_ERR_TYPES);
-  localparam int unsigned RECORD_W = $bits(mkc_hn_err_record_t);
   localparam int unsigned LOG_LEVEL_W = $clog2(LOG_DEPTH + 1);
   localparam logic [15:0] INT_BITS = 16'h8FFF;  // event types and the log overflow
 
@@ -90,232 +89,41 @@ module mkc_hn_regs
     READ_REQ_TIMEOUT
   } mkc_hn_read_e;
 
-  // EVENT SOURCES
-  // Every source in one array, in a fixed order that also breaks ties inside a type.
-  mkc_hn_err_event_t source[SOURCES];
-
-  always_comb begin
-    for (int unsigned i = 0; i < IN_ERR_PORTS; i++) begin
-      source[i] = in_rg_err[i];
-    end
-    for (int unsigned i = 0; i < PL_ERR_PORTS; i++) begin
-      source[IN_ERR_PORTS+i] = pl_rg_err[i];
-    end
-    for (int unsigned i = 0; i < TK_ERR_PORTS; i++) begin
-      source[IN_ERR_PORTS+PL_ERR_PORTS+i] = tk_rg_err[i];
-    end
-    for (int unsigned i = 0; i < SN_ERR_PORTS; i++) begin
-      source[IN_ERR_PORTS+PL_ERR_PORTS+TK_ERR_PORTS+i] = sn_rg_err[i];
-    end
-    for (int unsigned i = 0; i < DT_ERR_PORTS; i++) begin
-      source[IN_ERR_PORTS+PL_ERR_PORTS+TK_ERR_PORTS+SN_ERR_PORTS+i] = dt_rg_err[i];
-    end
-    for (int unsigned i = 0; i < MEM_ERR_PORTS; i++) begin
-      source[SOURCES-MEM_ERR_PORTS+i] = mem_rg_err[i];
-    end
-  end
-
-  // RECORD COMPLETION
-  // An event that names a tracker takes the tracker's line, and its requester's port and tag
-  // when the source left the tag invalid, in the cycle it reaches its holding register.
-  function automatic logic tracker_known(mkc_hn_tracker_t id);
-    case (id.kind)
-      HN_KIND_HOME:     return int'(id.index) < HOME_TRACKERS;
-      HN_KIND_IO_WRITE: return int'(id.index) < IO_WRITE_TRACKERS;
-      HN_KIND_EVICT:    return int'(id.index) < EVICT_TRACKERS;
-      default:          return 1'b0;
-    endcase
-  endfunction
-
-  mkc_hn_port_t want_port [NUM_TRACKERS];
-  mkc_tag_t     want_tag [NUM_TRACKERS];
-  logic [NUM_TRACKERS-1:0] unused_want;
-
-  for (genvar t = 0; t < NUM_TRACKERS; t++) begin : g_want
-    assign want_port[t]   = tk_all_want_q[t].port;
-    assign want_tag[t]    = tk_all_want_q[t].tag;
-    assign unused_want[t] = ^tk_all_want_q[t];
-  end
-
-  function automatic mkc_hn_err_record_t complete(mkc_hn_err_record_t record_in,
-                                                  logic from_tracker);
-    mkc_hn_err_record_t record;
-    int unsigned        flat;
-    mkc_line_addr_t     line;
-    mkc_hn_port_t       port;
-    mkc_tag_t           tag;
-    record = record_in;
-    flat   = mkc_hn_flat(record_in.id, HOME_TRACKERS, IO_WRITE_TRACKERS);
-    line   = '0;
-    port   = NO_PORT;
-    tag    = '0;
-    for (int unsigned t = 0; t < NUM_TRACKERS; t++) begin
-      if (flat == t) begin
-        line = pl_all_line_q[t];
-        port = want_port[t];
-        tag  = want_tag[t];
-      end
-    end
-    if (from_tracker && tracker_known(record_in.id)) begin
-      record.id_valid   = 1'b1;
-      record.line_valid = 1'b1;
-      record.line_addr  = line;
-      if (!record_in.tag_valid) begin
-        record.port      = port;
-        record.tag_valid = (port != NO_PORT);
-        record.tag       = tag;
-      end
-    end
-
-    // A field whose valid bit is clear reads zero.
-    if (!record.tag_valid) begin
-      record.tag = '0;
-    end
-    if (!record.id_valid) begin
-      record.id = '0;
-    end
-    if (!record.line_valid) begin
-      record.line_addr = '0;
-    end
-    if (!record.set_valid) begin
-      record.set = '0;
-      record.way = '0;
-    end
-    return record;
-  endfunction
-
-  // EVENTS PER TYPE
-  // A record is the event without its valid and from_tracker bits.
-  localparam int unsigned RECORD_TAIL_W = RECORD_W - $bits(mkc_hn_err_type_e) - PORT_W;
-
-  logic [SOURCE_COUNT_W-1:0] type_count [NUM_ERR_TYPES];
-  logic [NUM_ERR_TYPES-1:0]  type_seen;
-  mkc_hn_err_record_t        type_first [NUM_ERR_TYPES];
-  logic [NUM_ERR_TYPES-1:0]  type_from_tracker;
-  logic [SOURCE_COUNT_W-1:0] source_events [SOURCES];
-
-  // The first ingress source stands for every unexpected message of its cycle, and the
-  // second for every poisoned line.
-  always_comb begin
-    for (int unsigned s = 0; s < SOURCES; s++) begin
-      source_events[s] = SOURCE_COUNT_W'(1);
-    end
-    source_events[0] = '0;
-    for (int unsigned c = 0; c < IN_CHANNELS; c++) begin
-      source_events[0] = source_events[0] + SOURCE_COUNT_W'(in_rg_unexpected_q[c]);
-    end
-    source_events[1] = '0;
-    for (int unsigned p = 0; p < IN_PORTS; p++) begin
-      source_events[1] = source_events[1] + SOURCE_COUNT_W'(in_rg_poisoned_q[p]);
-    end
-  end
-
-  always_comb begin
-    for (int unsigned k = 0; k < NUM_ERR_TYPES; k++) begin
-      type_count[k] = '0;
-      type_seen[k]  = 1'b0;
-      type_first[k] = '0;
-      type_from_tracker[k] = 1'b0;
-      for (int unsigned s = 0; s < SOURCES; s++) begin
-        if (source[s].valid && (int'(source[s].kind) == k)) begin
-          type_count[k] = type_count[k] + source_events[s];
-          if (!type_seen[k]) begin
-            type_first[k]        = {source[s].kind, source[s].port, source[s][RECORD_TAIL_W-1:0]};
-            type_from_tracker[k] = source[s].from_tracker;
-          end
-          type_seen[k] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // HOLDING REGISTERS
-  logic [NUM_ERR_TYPES-1:0] hold_valid_q;
-  mkc_hn_err_record_t       hold_q [NUM_ERR_TYPES];
-  logic [NUM_ERR_TYPES-1:0] hold_take;       // drained into the log (or lost there) this cycle
-  logic [NUM_ERR_TYPES-1:0] hold_load;
-  logic [TYPE_W-1:0]        hold_pick_index;
-  logic                     hold_pick_valid;
-  logic [NUM_ERR_TYPES-1:0] hold_pick;
-
-  mkc_rr_arbiter #(
-    .N(NUM_ERR_TYPES)
-  ) u_hold_pick (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .req_i   (hold_valid_q),
-    .take_i  (hold_pick_valid),
-    .valid_o (hold_pick_valid),
-    .grant_o (hold_pick),
-    .index_o (hold_pick_index)
-  );
-
-  assign hold_take = hold_pick;
-
-  for (genvar k = 0; k < NUM_ERR_TYPES; k++) begin : g_hold
-    assign hold_load[k] = type_seen[k] & (~hold_valid_q[k] | hold_take[k]);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        hold_valid_q[k] <= 1'b0;
-      end else if (hold_load[k] || hold_take[k]) begin
-        hold_valid_q[k] <= hold_load[k];
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        hold_q[k] <= '0;
-      end else if (hold_load[k]) begin
-        hold_q[k] <= complete(type_first[k], type_from_tracker[k]);
-      end
-    end
-  end
-
   // ERROR LOG
-  logic                   log_push;
-  logic                   log_room;
-  logic                   log_valid;
-  logic                   log_pop;
-  logic [RECORD_W-1:0]    log_head_bits;
-  mkc_hn_err_record_t     log_head;
-  logic [LOG_LEVEL_W-1:0] log_level;
-  logic                   log_lost;
-  logic                   unused_log_ready;
+  logic                      log_pop;
+  logic                      log_valid;
+  mkc_hn_err_record_t        log_head;
+  logic [LOG_LEVEL_W-1:0]    log_level;
+  logic [NUM_ERR_TYPES-1:0]  type_seen_q;
+  logic [SOURCE_COUNT_W-1:0] type_count_q [NUM_ERR_TYPES];
+  logic [SOURCE_COUNT_W:0]   lost_count_q;
 
-  mkc_fifo #(
-    .WIDTH (RECORD_W),
-    .DEPTH (LOG_DEPTH)
+  mkc_hn_log #(
+    .NUM_CPU_PORTS     (NUM_CPU_PORTS),
+    .HOME_TRACKERS     (HOME_TRACKERS),
+    .IO_WRITE_TRACKERS (IO_WRITE_TRACKERS),
+    .EVICT_TRACKERS    (EVICT_TRACKERS)
   ) u_log (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .in_valid  (log_push),
-    .in_ready  (unused_log_ready),
-    .in_data   (hold_q[hold_pick_index]),
-    .out_valid (log_valid),
-    .out_ready (log_pop),
-    .out_data  (log_head_bits),
-    .level     (log_level)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .in_rg_err          (in_rg_err),
+    .in_rg_unexpected_q (in_rg_unexpected_q),
+    .in_rg_poisoned_q   (in_rg_poisoned_q),
+    .pl_rg_err          (pl_rg_err),
+    .tk_rg_err          (tk_rg_err),
+    .sn_rg_err          (sn_rg_err),
+    .dt_rg_err          (dt_rg_err),
+    .mem_rg_err         (mem_rg_err),
+    .pl_all_line_q      (pl_all_line_q),
+    .tk_all_want_q      (tk_all_want_q),
+    .pop                (log_pop),
+    .head_valid         (log_valid),
+    .head               (log_head),
+    .level              (log_level),
+    .type_seen_q        (type_seen_q),
+    .type_count_q       (type_count_q),
+    .lost_count_q       (lost_count_q)
   );
-
-  // The log counts as full only when no pop makes room in the same cycle.
-  assign log_room = (log_level != LOG_LEVEL_W'(LOG_DEPTH)) | log_pop;
-  assign log_push = hold_pick_valid & log_room;
-  assign log_lost = hold_pick_valid & ~log_room;
-  assign log_head = log_valid ? mkc_hn_err_record_t'(log_head_bits) : '0;
-
-  // LOST RECORDS
-  logic [SOURCE_COUNT_W:0] lost_count;
-
-  always_comb begin
-    lost_count = (SOURCE_COUNT_W + 1)'(log_lost);
-    for (int unsigned k = 0; k < NUM_ERR_TYPES; k++) begin
-      if (type_seen[k]) begin
-        lost_count = lost_count + (SOURCE_COUNT_W + 1)'(type_count[k]) -
-                     (SOURCE_COUNT_W + 1)'(hold_load[k]);
-      end
-    end
-  end
 
   // APB DECODE
   // The address is decoded in the setup phase and the read data is taken from the registers
@@ -508,8 +316,8 @@ module mkc_hn_regs
 
   always_comb begin
     int_set                   = '0;
-    int_set[NUM_ERR_TYPES-1:0] = type_seen;
-    int_set[INT_OVERFLOW_BIT] = (lost_count != '0);
+    int_set[NUM_ERR_TYPES-1:0] = type_seen_q;
+    int_set[INT_OVERFLOW_BIT] = (lost_count_q != '0);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -550,8 +358,8 @@ module mkc_hn_regs
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         counter_q[k] <= '0;
-      end else if (type_seen[k]) begin
-        counter_q[k] <= add_saturating(counter_q[k], (SOURCE_COUNT_W + 1)'(type_count[k]));
+      end else if (type_seen_q[k]) begin
+        counter_q[k] <= add_saturating(counter_q[k], (SOURCE_COUNT_W + 1)'(type_count_q[k]));
       end
     end
   end
@@ -559,8 +367,8 @@ module mkc_hn_regs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       overflow_q <= '0;
-    end else if (lost_count != '0) begin
-      overflow_q <= add_saturating(overflow_q, lost_count);
+    end else if (lost_count_q != '0) begin
+      overflow_q <= add_saturating(overflow_q, lost_count_q);
     end
   end
 
