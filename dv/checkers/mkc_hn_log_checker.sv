@@ -41,8 +41,7 @@ module mkc_hn_log_checker
       @(posedge clk) disable iff (!rst_n) source[s].valid |-> |source_hit[s];
     endproperty
     assert property (p_type_carried)
-    else $error("error log: source %0d sent an event of type %0d, which it does not carry", s,
-                source[s].kind);
+    else $error("error log: source %0d sent type %0d, which it does not carry", s, source[s].kind);
 
     if (!names_tracker(s)) begin : g_plain
       property p_no_tracker;
