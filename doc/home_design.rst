@@ -796,7 +796,7 @@ The registers unit follows the map of *Mackerel home interface*, section
 
 Error events enter ``mkc_hn_log`` as one array of sources, in the order
 ingress, pipeline, trackers, snoop unit, data buffer and memory port. Each
-source carries the types its port is for in the package, and the checker
+source carries the types its port is for in the package, and the bound checker
 flags an event of any other type.
 
 .. list-table::
@@ -830,11 +830,11 @@ flags an event of any other type.
 
 An event with ``from_tracker`` set is completed from ``pl_all_line_q`` and
 ``tk_all_want_q`` of the tracker it names in the cycle it reaches the unit,
-because a tracker that frees may take a new line a few cycles later. Every
+because a tracker that frees can take a new line within a few cycles. Every
 source that can name a tracker has its own lookup, an AND-OR over a one-hot
-select of the 132 trackers, so the nine lookups are most of the unit's area.
-Only ``ERR_PROTOCOL`` has more than one source, and a find-first over them
-picks the record of the cycle.
+select of every tracker. At the default size the nine lookups are about three
+quarters of the unit's cells. Only ``ERR_PROTOCOL`` has more than one source,
+and a find-first over them picks the record of the cycle.
 
 Each event type has one holding register, loaded in the same cycle with the
 first event of the type, and the log takes one record per cycle from the
@@ -846,9 +846,9 @@ and the status. A register holds, per type, whether it had an event and how
 many, the ingress channels and ports behind its two records included, and the
 number of events lost at a full holding register or at a full log. In the next
 cycle they set the ``INT_STATUS`` bits and add to ``COUNTER`` and
-``LOG_OVERFLOW``. The status bit of an event is therefore set two cycles after
-the event reaches the unit, whatever the log is doing, and a 32-bit saturating
-add never follows the event inputs in one cycle.
+``LOG_OVERFLOW``. The status bit of an event therefore reads as set two cycles
+after the event reaches the unit, whatever the log is doing, and no 32-bit
+saturating add follows the event inputs in the same cycle.
 
 RAMs and state
 ==============
