@@ -841,14 +841,15 @@ first event of the type, and the log takes one record per cycle from the
 holding registers in turn. A held record that finds the log full is lost
 within one round of the holding registers (12 cycles).
 
-The event counts of the cycle are registered before they reach the counters
-and the status. A register holds, per type, whether it had an event and how
-many, the ingress channels and ports behind its two records included, and the
-number of events lost at a full holding register or at a full log. In the next
-cycle they set the ``INT_STATUS`` bits and add to ``COUNTER`` and
-``LOG_OVERFLOW``. The status bit of an event therefore reads as set two cycles
-after the event reaches the unit, whatever the log is doing, and no 32-bit
-saturating add follows the event inputs in the same cycle.
+The status bit of an event is set in the cycle after the event reaches the
+unit, whatever the log is doing, from an OR of the sources of its type. The
+event counts of the cycle are registered first. A register holds, per type,
+whether it had an event and how many, the ingress channels and ports behind
+its two records included, and the number of events lost at a full holding
+register or at a full log. In the next cycle they add to ``COUNTER`` and
+``LOG_OVERFLOW`` and set ``INT_STATUS`` bit 15, so no count and no 32-bit
+saturating add follows the event inputs in the same cycle. The counters
+therefore lag the status bits by a cycle, which the interface allows.
 
 RAMs and state
 ==============
@@ -954,9 +955,8 @@ these paths.
      - 4
    * - Failing memory response to ``irq``
      - R register (0), done event (1), tracker event register (2), holding
-       register and event count register (3), status bit (4), ``irq``
-       register (5), at the port (6)
-     - 6
+       register (3), status bit (4), ``irq`` (5)
+     - 5
      - 16
 
 The stages deep enough to need their own cycle at 3.0 ns are the hazard

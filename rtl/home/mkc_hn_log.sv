@@ -37,6 +37,7 @@ module mkc_hn_log
   output logic [LEVEL_W-1:0]     level,
 
   // EVENT COUNTS
+  output logic [NUM_ERR_TYPES-1:0] type_seen,
   output logic [NUM_ERR_TYPES-1:0] type_seen_q,
   output logic [COUNT_W-1:0]     type_count_q [NUM_ERR_TYPES],
   output logic [COUNT_W:0]       lost_count_q
@@ -147,7 +148,6 @@ module mkc_hn_log
   logic [COUNT_W-1:0]       source_events [SOURCES];
   logic [SOURCES-1:0]       type_hit [NUM_ERR_TYPES];
   logic [SOURCES-1:0]       type_pick [NUM_ERR_TYPES];
-  logic [NUM_ERR_TYPES-1:0] type_seen;
   logic [COUNT_W-1:0]       type_count [NUM_ERR_TYPES];
   mkc_hn_err_record_t       type_first [NUM_ERR_TYPES];
 
@@ -292,7 +292,7 @@ module mkc_hn_log
   // EVENT COUNTS
   // Every event of the cycle counts in its type, and every one that found its holding register
   // full, or whose held record found the log full, counts as lost. The counts are registered
-  // here so that the counters and the status start from flops.
+  // here so that the counters and the overflow start from flops.
   logic [COUNT_W:0] event_total;
   logic [COUNT_W:0] load_total;
   logic [COUNT_W:0] lost_count;

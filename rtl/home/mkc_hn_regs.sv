@@ -94,6 +94,7 @@ module mkc_hn_regs
   logic                      log_valid;
   mkc_hn_err_record_t        log_head;
   logic [LOG_LEVEL_W-1:0]    log_level;
+  logic [NUM_ERR_TYPES-1:0]  type_seen;
   logic [NUM_ERR_TYPES-1:0]  type_seen_q;
   logic [SOURCE_COUNT_W-1:0] type_count_q [NUM_ERR_TYPES];
   logic [SOURCE_COUNT_W:0]   lost_count_q;
@@ -120,6 +121,7 @@ module mkc_hn_regs
     .head_valid         (log_valid),
     .head               (log_head),
     .level              (log_level),
+    .type_seen          (type_seen),
     .type_seen_q        (type_seen_q),
     .type_count_q       (type_count_q),
     .lost_count_q       (lost_count_q)
@@ -307,7 +309,9 @@ module mkc_hn_regs
   assign rg_tk_req_timeout   = req_timeout_q;
 
   // INTERRUPT STATUS
-  // An event in the cycle of a clear of its bit leaves the bit set.
+  // An event in the cycle of a clear of its bit leaves the bit set. Event bits are set in the
+  // cycle the event arrives, and the overflow bit a cycle later from the registered lost count,
+  // which keeps the count's adder tree out of the status path.
   logic [15:0] int_status_q;
   logic [15:0] int_set;
   logic        irq_q;
@@ -316,7 +320,7 @@ module mkc_hn_regs
 
   always_comb begin
     int_set                   = '0;
-    int_set[NUM_ERR_TYPES-1:0] = type_seen_q;
+    int_set[NUM_ERR_TYPES-1:0] = type_seen;
     int_set[INT_OVERFLOW_BIT] = (lost_count_q != '0);
   end
 
