@@ -103,6 +103,13 @@ TOP_hn_snoop_16x8x4    = mkc_hn_snoop
 PARAMS_hn_snoop_16x8x4 = HOME_TRACKERS 16 IO_WRITE_TRACKERS 8 EVICT_TRACKERS 4
 LIST_hn_snoop_16x8x4   = rtl/mkc_home.f
 
+# The registers and error log at the default size are about 76,000 cells, most of it
+# in the tracker lookups of the error sources, and meet setup by 1.28 ns before
+# placement. Their layout cut has the tracker counts of the tracker set's cut.
+TOP_hn_regs_8x8x2    = mkc_hn_regs
+PARAMS_hn_regs_8x8x2 = HOME_TRACKERS 8 IO_WRITE_TRACKERS 8 EVICT_TRACKERS 2
+LIST_hn_regs_8x8x2   = rtl/mkc_home.f
+
 # The tracker set at the default size is about 160,000 cells, almost all of it per
 # tracker, and meets setup by 0.76 ns before placement. Its layout cut keeps the
 # per-tracker logic at the default data width and port count, with 8 home, 8 bridge
