@@ -211,6 +211,16 @@ ifneq ($(PIN_LAYERS_$(CUT)),)
   export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 
+# Global routing of the fabric port left 8,322 overflows of 2.66 million track
+# resources after 30 passes at 25%, near the pins of the read line addresses. Its
+# global route is kept after 10 passes with that overflow, and detail routing, whose
+# DRC count decides the result, has to clear it.
+GRT_OVERFLOW_fabric_port_default = 1
+ifneq ($(GRT_OVERFLOW_$(CUT)),)
+  export GLOBAL_ROUTE_ARGS = -congestion_iterations 10 -congestion_report_iter_step 5 \
+    -allow_congestion -verbose
+endif
+
 # The flow's metrics reports after each stage took over 40 minutes on the fabric
 # port, most of it in the power report. They are not part of the result, which
 # syn/layout.tcl and syn/layout_report.py judge.
