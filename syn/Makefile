@@ -26,13 +26,18 @@ export NUM_CORES ?= $(shell nproc)
 
 # LAYOUT CUTS
 # Each cut is laid out in its own folder, one after the other, because two
-# layouts at once do not fit in memory. Every unit of the bridge is in one cut
-# of at most about 35,000 cells. The whole block at the small size is too large
-# to lay out, so it is only synthesized, for the gate-level checks. The home gets
-# the same checks at its own small size.
+# layouts at once do not fit in memory. Every unit of the bridge and six units of
+# the home are each in one cut of at most about 40,000 cells. Neither block fits
+# one layout even at its small size, so each is synthesized whole only for the
+# gate-level checks.
 PNR_CUTS  ?= order_16x24x4 frontend_small wr_tracker_32x8 rd_tracker_24x4 fabric_port_default \
-	containment_mixed regs_default
+	containment_mixed regs_default \
+	hn_tracker_8x8x2 hn_snoop_16x8x4 hn_data_default hn_memory_default hn_egress_1port hn_regs_8x8x2
 GATE_CUTS ?= small home_small
+
+# The home's ingress and request pipeline have no cut small enough to lay out, even
+# at reduced sizes, so make pnr reports each as a failed layout.
+PNR_UNCUT ?= mkc_hn_ingress mkc_hn_pipeline
 GATE_RUN  := $(REPO)/dv/gate/run.sh
 
 # Layouts run on four threads to leave cores and memory for other builds. The
@@ -83,6 +88,9 @@ pnr:
 	  $(MAKE) --no-print-directory cut_layout CUT=$$cut > $(BUILD)/$$cut.log 2>&1 || status=1; \
 	done; \
 	python3 layout_report.py $(BUILD) $(PNR_CUTS) || status=1; \
+	for unit in $(PNR_UNCUT); do \
+	  echo "FAIL layout_$$unit: no layout cut"; status=1; \
+	done; \
 	for cut in $(GATE_CUTS); do \
 	  echo "synthesis of $$cut, log in $(BUILD)/$$cut.log"; \
 	  $(MAKE) --no-print-directory cut_synth CUT=$$cut > $(BUILD)/$$cut.log 2>&1 || status=1; \
