@@ -52,7 +52,7 @@ PARAMS_fabric_port_default =
 TOP_fabric_port_mixed    = mkc_fabric_port
 PARAMS_fabric_port_mixed = DATA_WIDTH 256 NUM_WR_TRACKERS 32 NUM_RD_TRACKERS 48 NUM_SLICES 4
 
-# The request pipeline of the home, timed alone at the default size.
+# The request pipeline and the ingress of the home, timed alone at the default size.
 TOP_hn_pipeline_default    = mkc_hn_pipeline
 PARAMS_hn_pipeline_default =
 LIST_hn_pipeline_default   = rtl/mkc_home.f
@@ -62,9 +62,9 @@ TOP_ingress_default    = mkc_hn_ingress
 PARAMS_ingress_default =
 LIST_ingress_default   = rtl/mkc_home.f
 
-# The other units of the home at the default size. The tracker set, the egress and the
-# registers are two to four times what one layout can hold, so they are only timed here.
-# The data buffer's 1R1W RAM is tiled from the fakeregfile macros that every cut reads.
+# The other units of the home at the default size. The data and memory cuts are laid
+# out, and the rest are synthesized and timed alone. The data buffer's 1R1W RAM is
+# tiled from the fakeregfile macros that every cut reads.
 TOP_hn_tracker_default    = mkc_hn_tracker
 PARAMS_hn_tracker_default =
 LIST_hn_tracker_default   = rtl/mkc_home.f
