@@ -249,6 +249,10 @@ HOLD_BUFFERS_hn_data_default = 60
 # ports, and on its 22% core those registers sit late on the clock tree. Their
 # hold repair stopped at the default allowance with 9,142 buffers and -79 ps left.
 HOLD_BUFFERS_fabric_port_default = 40
+
+# The one-port egress cut registers the flit data of its TX channels from its ports
+# on a 12% core, and its hold repair stopped with 5,504 buffers and -25 ps left.
+HOLD_BUFFERS_hn_egress_1port = 40
 ifneq ($(HOLD_BUFFERS_$(CUT)),)
   export HOLD_BUFFER_PERCENT  = $(HOLD_BUFFERS_$(CUT))
   export PRE_CTS_TCL          = $(SYN_DIR)/hold_repair.tcl
