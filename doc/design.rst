@@ -1136,27 +1136,30 @@ acknowledge.
 Layout
 ======
 
-We lay out the design with the stock OpenROAD flow on the ASAP7 platform at
+We lay out both blocks with the stock OpenROAD flow on the ASAP7 platform at
 3,000 ps, timed at the slow (WC) and fast (BC) corners. One
 ``syn/config.mk`` and one ``syn/constraint.sdc`` serve every run, and the make
-variable ``CUT`` picks the top module and its parameters. ``make pnr`` runs
-each chosen cut through floorplan, placement, clock tree, routing and the
-final report, one after the other, then prints the figures of every cut and
-runs the gate-level checks. ``make synth`` runs the default design through
-synthesis only.
+variable ``CUT`` picks the top module and its parameters. ``make synth`` takes
+the bridge and the home, each whole at its default size, through synthesis and
+timing before placement. ``make pnr`` runs each layout cut through floorplan,
+placement, clock tree, routing and the final report, one after the other,
+prints the figures of every cut, reports each home unit that has no cut as a
+failed layout, and runs the gate-level checks on the small configuration of
+each block.
 
-The default design is 432,000 to 545,000 cells after synthesis. This machine
-places and routes about 30,000 cells an hour and needs about 18 GB for 60,000,
-so every layout is a reduced cut of about 40,000 cells or less. Buffers above
-4,096 bits stay on the fakeregfile macros in every cut.
+The default bridge is 432,000 to 545,000 cells after synthesis. This machine
+places and routes about 30,000 cells an hour and needs about 14 GB for 35,000,
+so every layout is a reduced cut of about 40,000 cells or less, one unit at a
+time. Buffers above 4,096 bits stay on the fakeregfile macros in every cut. The
+home's cuts are described in *Mackerel home design*, section "Synthesis and
+layout".
 
 Cuts
 ----
 
-``make pnr`` lays out the seven cuts below, one after the other. The cell
-counts come from synthesis of each cut alone (``make -C syn cut_synth
-CUT=<cut>``), and utilization is the core utilization of its floorplan. Every
-cut has a placement density of 0.60.
+``make pnr`` lays out the seven bridge cuts below. The cell counts come from
+synthesis of each cut alone (``make -C syn cut_synth CUT=<cut>``), and
+utilization is the core utilization of its floorplan.
 
 .. list-table::
    :header-rows: 1
@@ -1171,7 +1174,7 @@ cut has a placement density of 0.60.
    * - ``order_16x24x4``
      - ``mkc_order_engine``
      - 16 write and 24 read trackers, 4 streams
-     - 35,963
+     - 36,185
      - 40%
      - yes
    * - ``frontend_small``
@@ -1196,7 +1199,7 @@ cut has a placement density of 0.60.
      - ``mkc_fabric_port``
      - the default configuration
      - 33,347
-     - 7%
+     - 22%
      - no
    * - ``containment_mixed``
      - ``mkc_containment``
@@ -1216,23 +1219,50 @@ CAM), so it is laid out at the largest tracker and stream counts that fit. The
 fence queue keeps its 32 entries at every size, which is why the engine does
 not shrink in proportion. The front end is laid out at the small size because
 it carries the write buffer macros. The registers fan their per-stream
-settings out to every unit, the fabric port carries the full-line data of
-every channel, and the containment unit reads the stream and line address of
-every tracker, so their cuts have more pins than a 40% core has room for on
-its edge, and they get larger dies.
+settings out to every unit and the containment unit reads the stream and line
+address of every tracker, so their cuts have more pins than a 40% core has
+room for on its edge, and they get larger dies.
 
-The whole block at the small size (97,229 cells) is too large to lay out, so
+The fabric port carries the full-line data of every channel and the line
+address of every read tracker, 10,137 pins in all. On one layer per edge, two
+tracks apart, they need a perimeter of about 973 um, which is a 7% core. On so
+sparse a core the receive registers sat late on the clock tree, and hold
+repair of their input paths ran out of buffers. Its pins therefore go on two
+layers per edge (M4 and M6 left and right, M5 and M7 top and bottom), one track
+apart, on a 22% core, and its cells are placed at a density of 0.45 to keep
+them off the pin edges.
+
+The whole bridge at the small size (97,229 cells) is too large to lay out, so
 ``make pnr`` synthesizes it only, for the gate-level checks. No layout covers
 the ordering engine at its default 64 write and 96 read trackers and 32
 streams (126,000 to 143,000 cells). Until the fabric port cut has a result,
 the paths of that unit are timed only before placement, by ``make synth`` of
 the default design.
 
+Repair settings
+---------------
+
+A few cuts change the flow's repair settings in ``syn/config.mk``. None of
+them changes a port delay, a corner or a check.
+
+- The front-end cut repairs hold to a margin of 20 ps, because with the repair
+  aimed at zero slack its write buffer address paths into the fakeregfile
+  macros missed hold at BC by 9 ps after routing.
+- Hold repair may insert buffers up to 40% of the cut (the flow allows 20%) in
+  the fabric port cut and the home's one-port egress cut, and up to 60% in the
+  home's data buffer cut. Each registers wide data from its ports into flops
+  or macros that sit late on the clock tree, and the ports' minimum delay
+  counts from the ideal edge, so every such bit needs hold buffers.
+- The fabric port's global route is kept after ten passes with its overflow,
+  and detail routing, whose DRC count decides the result, has to clear it.
+- The flow's metrics reports are skipped in the fabric port cut, where they
+  took over 40 minutes per stage.
+
 Port delays
 -----------
 
 Every port except ``clk`` has a minimum and a maximum delay to ``clk``. In a
-unit cut the far side of a port is another unit of the bridge, so these
+unit cut the far side of a port is another unit of the same block, so these
 budgets stand for the wiring between units, and the whole-block paths are
 timed by ``make synth``.
 
@@ -1264,101 +1294,96 @@ Before placement the reset net has no buffer tree, so the ``make synth``
 report leaves the paths from ``rst_n`` out. The layouts time them. There is
 no other timing exception.
 
+
 Results
 -------
 
 Cells count every standard cell and macro of the final layout except
 fillers, decaps and tap cells, so they include the clock tree and the repair
-buffers. Utilization is their area over the core area. Slack is taken on the
-routed, extracted design.
+buffers. Slack is taken on the routed, extracted design. The ordering engine
+cut was laid out again on the current RTL; the other results are from the last
+change to their units, which every later change left untouched.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 16 16 16 16 16
+   :widths: 18 10 12 12 12 12 10 14
 
-   * - Figure
-     - ``order_16x24x4``
-     - ``frontend_small``
-     - ``wr_tracker_32x8``
-     - ``rd_tracker_24x4``
-     - ``regs_default``
-   * - Cells
-     - 37,850
+   * - Cut
+     - Cells
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Unrouted nets
+   * - ``order_16x24x4``
+     - 37,942
+     - +0.441 ns
+     - +0.073 ns
+     - +1.485 ns
+     - +0.037 ns
+     - 0
+     - 0
+   * - ``frontend_small``
      - 28,753
-     - 19,023
-     - 32,573
-     - 8,138
-   * - Area (um2)
-     - 5,589
-     - 5,139
-     - 2,451
-     - 5,553
-     - 905
-   * - Utilization
-     - 42.2%
-     - 44.0%
-     - 41.4%
-     - 42.6%
-     - 18.6%
-   * - Worst setup slack, WC
-     - +0.406 ns
      - +1.147 ns
-     - +0.991 ns
-     - +0.983 ns
-     - +1.282 ns
-   * - Worst hold slack, WC
-     - +0.063 ns
      - +0.080 ns
-     - +0.037 ns
-     - +0.067 ns
-     - +0.041 ns
-   * - Worst setup slack, BC
-     - +1.442 ns
      - +1.494 ns
-     - +1.441 ns
-     - +1.561 ns
-     - +1.565 ns
-   * - Worst hold slack, BC
-     - +0.037 ns
      - +0.002 ns
+     - 0
+     - 0
+   * - ``wr_tracker_32x8``
+     - 19,023
+     - +0.991 ns
      - +0.037 ns
+     - +1.441 ns
      - +0.037 ns
+     - 0
+     - 0
+   * - ``rd_tracker_24x4``
+     - 32,573
+     - +0.983 ns
+     - +0.067 ns
+     - +1.561 ns
      - +0.037 ns
-   * - Router DRC violations
      - 0
      - 0
+   * - ``containment_mixed``
+     - 39,841
+     - +0.986 ns
+     - +0.039 ns
+     - +1.592 ns
+     - +0.027 ns
      - 0
      - 0
-     - 0
-   * - Unrouted nets
-     - 0
-     - 0
-     - 0
+   * - ``regs_default``
+     - 8,138
+     - +1.282 ns
+     - +0.041 ns
+     - +1.565 ns
+     - +0.037 ns
      - 0
      - 0
 
-Five cuts have a result. The containment cut has not been run. The fabric
-port cut has run twice without one. At 40% its 10,137 pins did not fit on the
-die edge, and at 7% the hold repair of clock tree synthesis stopped at the
-buffer limit after 10,344 buffers, with the input ports of the receive data
-registers still 0.265 ns short of hold. The clock latency across so sparse a
-core is the likely cause, and it has not been examined further.
+The fabric port cut has no result. Five runs have been made:
 
-The front-end cut repairs hold to a margin of 20 ps (``HOLD_SLACK_MARGIN`` in
-``syn/config.mk``), because with the repair aimed at zero slack its write
-buffer address paths into the fakeregfile macros missed hold at BC by 9 ps
-after routing. Detail
-routing took 23 minutes and peaked at 9.8 GB on four threads.
-
-Detail routing of the read tracker took 42 minutes and peaked at 11.7 GB on
-four threads.
-
-The write tracker and register cuts were laid out side by side on four
-threads each. Detail routing of the write tracker took 44 minutes and peaked
-at 8.4 GB, after one restart from its global route when the machine ran out
-of memory.
+- At 40% on one pin layer per edge its pins did not fit on the die edge.
+- At 7% on one pin layer per edge the hold repair of clock tree synthesis
+  stopped at the buffer limit after 10,344 buffers, with the input paths of
+  the receive data registers still 0.265 ns short of hold.
+- At 25% with two pin layers per edge and a density of 0.60, hold was met
+  after the clock tree (+0.008 ns at BC with 7,202 buffers), and global routing
+  failed with 8,322 overflows after 30 passes, near the pins of the read line
+  addresses.
+- At 22% with a density of 0.45, hold repair stopped at the flow's own buffer
+  allowance with 9,142 buffers and 0.079 ns left.
+- The same placement with the larger allowance met hold after the clock tree
+  (+0.017 ns with 11,111 buffers). Its global route was killed when the
+  machine ran out of memory with other layouts running, and it has not been
+  run again.
 
 The ordering engine cut meets 3,000 ps at both corners. Its worst setup path
 at WC runs from the ``cu_oe_hold`` input into the strict burst registers of
-the read fence. Detail routing took 1 hour 39 minutes and peaked at 14 GB on
-six threads.
+the read fence. Detail routing of the larger cuts took 40 to 100 minutes on
+four threads and peaked at 8 to 14 GB, so two layouts at once do not fit in
+24 GB.

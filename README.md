@@ -139,8 +139,8 @@ elab 563 s beside the instrumented tests 1,237 s, formal 121 s, mutants 784 s).
 | `make mutants` | every row of the one-line fault tables (deliberate test bugs) `dv/mutants/table.tsv` and `dv/mutants/home_table.tsv`, each applied to a copy of the tree and run against the tests its row names, and the eqy proofs of the rows listed as equivalent; prints each table's counts | CI |
 | `make model` | the rumur protocol models of both blocks | outside CI |
 | `make equiv` | the eqy proofs that mutant rows are equivalent to the design, on their own (`make mutants` runs them too) | outside CI |
-| `make synth` | the default bridge through Yosys with the ASAP7 libraries, timed at 333 MHz | outside CI |
-| `make pnr` | the layout cuts of *Mackerel-IOCU design*, section "Layout", through the OpenROAD flow, their report, and the gate-level checks of `dv/gate` | outside CI |
+| `make synth` | the bridge and the home, each whole at its default size, through Yosys with the ASAP7 libraries and timed at 333 MHz before placement, one after the other, with a summary of each | outside CI |
+| `make pnr` | the layout cuts of both blocks through the OpenROAD flow, one after the other (*Mackerel-IOCU design*, section "Layout", and *Mackerel home design*, section "Synthesis and layout"), their report, a failed layout for each home unit without a cut, and the gate-level checks of `dv/gate` on the small bridge and the small home | outside CI |
 
 When `test` and `coverage` are given together, the tests run once, instrumented, inside
 `coverage`. `TESTS=<regex> make test` runs a subset, and `MUTANT_ARGS='--units frontend'
