@@ -1029,3 +1029,189 @@ The port lists are in the unit headers under ``rtl/home/`` and the records in
    * - ``mkc_hn_err_event_t``
      - Every unit to registers
      - One log record, possibly to be completed from the tracker
+
+Synthesis and layout
+====================
+
+``make synth`` synthesizes and times the whole home at its default size, and
+``make pnr`` lays it out unit by unit, from the same ``syn/config.mk`` and
+``syn/constraint.sdc`` as the bridge (*Mackerel-IOCU design*, section
+"Layout"). The home does not fit one layout even at its small size (247,847
+cells for ``home_small``), so that size is synthesized only, for the
+gate-level checks.
+
+Units at the default size
+-------------------------
+
+Each unit was synthesized alone with ``make -C syn cut_synth CUT=<cut>`` and
+timed before placement with ``syn/timing.tcl``. Before placement the nets have
+no buffers, and Yosys buffers only inside a module, so a net that fans out
+across many modules is timed far slower than it will be after placement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 12 12 14 14
+
+   * - Unit
+     - Cut
+     - Cells
+     - Area (um2)
+     - Setup WC
+     - Hold BC
+   * - Ingress
+     - ``ingress_default``
+     - 411,483
+     - 62,070
+     - not timed
+     - not timed
+   * - Request pipeline
+     - ``hn_pipeline_default``
+     - 231,966
+     - 50,361
+     - -5.485 ns
+     - +0.034 ns
+   * - Tracker set
+     - ``hn_tracker_default``
+     - 160,196
+     - 20,866
+     - +0.756 ns
+     - +0.035 ns
+   * - Registers and log
+     - ``hn_regs_default``
+     - 76,485
+     - 8,842
+     - +1.282 ns
+     - +0.036 ns
+   * - Egress
+     - ``hn_egress_default``
+     - 41,288
+     - 5,128
+     - +0.565 ns
+     - +0.037 ns
+   * - Snoop unit
+     - ``hn_snoop_default``
+     - 39,872
+     - 5,176
+     - +1.352 ns
+     - +0.037 ns
+   * - Memory port
+     - ``hn_memory_default``
+     - 20,907
+     - 3,039
+     - +1.738 ns
+     - +0.037 ns
+   * - Data buffer
+     - ``hn_data_default``
+     - 10,506
+     - 7,584
+     - +0.693 ns
+     - +0.033 ns
+
+The ingress area includes 50 ``fakeregfile_64x64`` macros for the RX data
+queues, the pipeline's 32 ``fakeram_256x64`` macros for the snoop filter and
+the data buffer's 22 ``fakeregfile_128x64``. Most of the ingress is its five
+tag tables (about 25,400 cells each, 256 tags of 8 bits with four reads per
+cycle) and its ten refusal number RAMs (about 9,200 cells each, built from
+flops by the wrapper). Most of the pipeline is the hazard CAM, about 930 cells
+per entry. The pipeline's worst setup paths run from ``in_pl_request_q``
+through the tail compare into the CAM entries, and about 7.3 ns of the worst
+one is four unbuffered nets with fanouts of 131 to 665. Its bank queues,
+``pl_tk_alloc`` and ``pl_sn_snoop`` miss as well.
+
+Layout cuts
+-----------
+
+A unit that fits about 40,000 cells is laid out at the default size. The
+tracker set, the registers and the snoop unit are laid out with 8 or 16 home,
+8 bridge write and 2 or 4 eviction trackers, which keeps all of their
+per-tracker logic and every pick, only narrower. The egress keeps every
+tracker and has one CPU port. Each of these units meets setup before placement
+at the default size with the margin given above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 30 10 10
+
+   * - Cut
+     - Top
+     - Parameters
+     - Cells
+     - Utilization
+   * - ``hn_tracker_8x8x2``
+     - ``mkc_hn_tracker``
+     - 8 home, 8 bridge write, 2 eviction trackers
+     - 22,896
+     - 40%
+   * - ``hn_snoop_16x8x4``
+     - ``mkc_hn_snoop``
+     - 16 home, 8 bridge write, 4 eviction trackers
+     - 15,955
+     - 40%
+   * - ``hn_data_default``
+     - ``mkc_hn_data``
+     - the default configuration
+     - 10,506
+     - 40%
+   * - ``hn_memory_default``
+     - ``mkc_hn_memory``
+     - the default configuration
+     - 20,907
+     - 40%
+   * - ``hn_egress_1port``
+     - ``mkc_hn_egress``
+     - one CPU port
+     - 20,188
+     - 12%
+   * - ``hn_regs_8x8x2``
+     - ``mkc_hn_regs``
+     - 8 home, 8 bridge write, 2 eviction trackers
+     - not run
+     - 40%
+
+The ingress and the pipeline have no cut, and ``make pnr`` reports each as a
+failed layout. The ingress keeps 256 tags per port at every size, and it was
+about 127,000 cells in the small home (measured before its queues moved behind
+the RAM wrapper). The pipeline has not been synthesized alone below the default
+size, and at the default size it misses setup by 5.5 ns before placement.
+
+Results
+-------
+
+No home cut has a finished layout. The cuts were run side by side, next to
+other builds, and the detail routers of the tracker set, snoop unit, data
+buffer and memory port cuts and the global router of the egress cut were killed
+when the machine ran out of memory. Each had met hold after clock tree
+synthesis:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Cut
+     - Hold after the clock tree
+     - Where the run stopped
+   * - ``hn_tracker_8x8x2``
+     - +0.008 ns, 360 buffers
+     - At the start of detail routing
+   * - ``hn_snoop_16x8x4``
+     - +0.259 ns, 88 buffers
+     - In the second pass of detail routing, with 5,031 violations left
+       after the first
+   * - ``hn_data_default``
+     - +0.032 ns, 6,259 buffers
+     - Near the end of the first pass of detail routing
+   * - ``hn_memory_default``
+     - +0.015 ns, 2,119 buffers
+     - In the second pass of detail routing, with 2,765 violations left
+   * - ``hn_egress_1port``
+     - +0.004 ns, 6,120 buffers
+     - In global routing
+   * - ``hn_regs_8x8x2``
+     - not run
+     - Stopped in floorplanning to free memory
+
+The data buffer and egress cuts need the larger hold buffer allowance of
+*Mackerel-IOCU design*, section "Layout". At the flow's own allowance the data
+buffer's repair stopped with 3,169 buffers and 0.108 ns left on the macro data
+pins, and the egress's with 5,504 buffers and 0.025 ns left on its TX data
+registers.

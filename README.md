@@ -177,14 +177,16 @@ Each figure names the make target that measured it.
 | containment unit alone, default configuration, before placement | under 30,000 cells | 60,862 cells | `make -C syn cut_synth CUT=containment_default` |
 | fabric port alone, default configuration, before placement | under 35,000 cells | 33,347 cells (was 59,572) | `make -C syn cut_synth CUT=fabric_port_default` |
 | default design at 333 MHz, ASAP7, before placement | no negative slack | not re-run since the containment and fabric port rework; the last run, before them and five smaller fixes, had worst setup slack +0.492 ns (WC), hold -0.002 ns (BC, before clock tree and hold repair) and 519,312 cells | `make synth` |
-| layout of the ordering engine at 16 write and 24 read trackers and 4 streams (35,963 cells), 3,000 ps | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | setup +0.406 ns (WC) and +1.442 ns (BC), hold +0.063 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets | `make pnr` (cut `order_16x24x4`) |
+| layout of the ordering engine at 16 write and 24 read trackers and 4 streams (36,185 cells), 3,000 ps | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | setup +0.441 ns (WC) and +1.485 ns (BC), hold +0.073 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets | `make -C syn cut_layout CUT=order_16x24x4` |
 | layout of the front end at the small size, 256-bit data, 8 write and 8 read trackers, 1 stream (24,877 cells), 3,000 ps | the same | setup +1.147 ns (WC) and +1.494 ns (BC), hold +0.080 ns (WC) and +0.002 ns (BC), 0 DRC violations, 0 unrouted nets; hold repaired to a 20 ps margin (`syn/config.mk`) | `make -C syn cut_layout CUT=frontend_small` |
 | layout of the write tracker at 32 trackers and 8 streams (18,385 cells), 3,000 ps | the same | setup +0.991 ns (WC) and +1.441 ns (BC), hold +0.037 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets | `make -C syn cut_layout CUT=wr_tracker_32x8` (detail routing restarted once from the global route after the machine ran out of memory) |
 | layout of the read tracker at 24 trackers and 4 streams, 256-bit data (29,123 cells), 3,000 ps | the same | setup +0.983 ns (WC) and +1.561 ns (BC), hold +0.067 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets | `make -C syn cut_layout CUT=rd_tracker_24x4` |
 | layout of the containment unit at 32 write and 48 read trackers and 4 streams (33,999 cells), 3,000 ps | the same | setup +0.986 ns (WC) and +1.592 ns (BC), hold +0.039 ns (WC) and +0.027 ns (BC), 0 DRC violations, 0 unrouted nets; 30% utilization for its 4,945 pins (`syn/config.mk`) | `make -C syn cut_layout CUT=containment_mixed` |
 | layout of the registers, default configuration (5,899 cells), 3,000 ps | the same | setup +1.282 ns (WC) and +1.565 ns (BC), hold +0.041 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets | `make -C syn cut_layout CUT=regs_default` |
-| layout of the fabric port cut | the same | no result; see known issues | `make pnr` (cut `fabric_port_default`) |
-| synthesized netlist of the small configuration against the top-level testbench in Verilator | passes | `top_rand_small` passed before the containment and fabric port rework; not re-run | `make pnr` (`dv/gate/run.sh`) |
+| layout of the fabric port at the default configuration (33,347 cells), 3,000 ps | the same | no result after five runs; see known issues | `make -C syn cut_layout CUT=fabric_port_default` |
+| layout of each home unit, 3,000 ps | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | no finished layout; the ingress and pipeline have no cut, and the other six cuts stopped in routing or were not run; see known issues | `make -C syn cut_layout CUT=<cut>` (cuts in *Mackerel home design*, section "Synthesis and layout") |
+| synthesized netlist of the small bridge against the top-level testbench in Verilator, and from X in Icarus | passes | `gate_verilator_rand_small` and `gate_x_reset` pass on the current bridge RTL | `make pnr` (`dv/gate/run.sh`) |
+| synthesized netlist of the small home (247,847 cells) against the home testbench in Verilator, and from X in Icarus | passes | `gate_verilator_home_rand_small` and `gate_x_reset_home` passed on the home RTL before the ingress, hazard CAM, deadline, egress and register changes of the layout work; not run since | `make pnr` (`dv/gate/run.sh`) |
 | home: one request per cycle into the pipeline over random sets, no eviction, with every update write | 1 per cycle | 1.000 at every seed run (`home_pipeline_h5_throughput_default`, `_2_default`, deepest bank queue 4 and 5 of 12); 1.000 at the home top level | `make test` (`home_pipeline_h5_throughput_*`, `home_h5_alloc_rate_default`) |
 | home: the home's top-level runs | every run passes | 85 runs: 75 pass in the plain build (every directed flow, eviction, victim, H1, H3, H4, H5, register, memory error, poison, timeout, irq and unexpected-message run, the link reset sweeps and data runs, and random runs at the default, small, one-way and large sizes), the others fail and are listed | `make test` (`home_*`) |
 | system: bridge and eight homes | 0.9 lines per cycle of strict writes, with and without CPU copies, and of reads | strict writes without CPU copies 1.000, with every line held by an agent 0.991, reads over 16 IDs 0.998; the producer-consumer and error runs pass with the CPU observer checking. The write figure above the bridge's own 0.918 has not been cross-checked against the bridge bench | `make test` (`system_*`) |
@@ -228,18 +230,25 @@ Missed targets and parts not run, bridge:
   capture (from 123,054). The timeout deadlines of the 160 trackers take about 25,100 of
   them, the line lookups of the log 9,700, the stream lookups of the fabric port's records
   2,700, the log FIFO 5,100 and the log order about 100.
-- `make synth` has not been run since the containment and fabric port rework and five
-  smaller fixes. The last run met setup (+0.492 ns) and missed hold before clock tree and
-  hold repair by 0.002 ns into the register-file macros.
-- `make pnr` has not run end to end. The ordering engine, front end, write tracker, read
-  tracker, containment and register cuts have results, each from its own
-  `make -C syn cut_layout` run. The fabric port cut (`fabric_port_default`)
-  has run twice without a result: at the default 40% utilization its 10,137 pins did not
-  fit on the die edge, and at 7% (`syn/config.mk`) the hold repair of clock tree synthesis
-  stopped at the buffer limit after 10,344 buffers, with worst hold slack -0.265 ns on the
-  input paths of the receive data registers.
-- The gate-level checks ran before the containment and fabric port rework and have not been
-  repeated.
+- `make pnr` fails. Neither block fits one layout, so each is laid out unit by unit at the
+  sizes given in *Mackerel-IOCU design*, section "Layout", and *Mackerel home design*,
+  section "Synthesis and layout". `make pnr` has not run end to end since the home's cuts
+  were added; each result comes from its own `make -C syn cut_layout` run. Six of the seven
+  bridge cuts have passing layouts. The ordering engine cut was laid out again on the
+  current RTL, and the other five units are unchanged since their layouts.
+- The fabric port cut (`fabric_port_default`) has no layout after five runs. Its 10,137
+  pins did not fit a 40% core on one layer per edge. At 7% the receive registers sat so
+  late on the clock tree that hold repair ran out of buffers (-0.265 ns left). With its
+  pins on two layers per edge, one track apart, at 25% and a density of 0.60, hold was met
+  after the clock tree and global routing failed with 8,322 overflows near the pins of the
+  read line addresses. At 22% and a density of 0.45, hold repair needed more buffers than
+  the flow allows (9,142, -0.079 ns left), and with a larger allowance it met hold
+  (+0.017 ns, 11,111 buffers). That run's global route, kept with its overflow for
+  detail routing, was killed when the machine ran out of memory with other layouts
+  running, and it has not been repeated. Its paths are timed only before placement.
+- The bridge part of `make synth` has not been run since the containment and fabric port
+  rework and five smaller fixes. The last run met setup (+0.492 ns) and missed hold before
+  clock tree and hold repair by 0.002 ns into the register-file macros.
 - The top-level proofs are bounded: commit order at depth 24, B at 15, R at 17. They rule
   out extra, early and misplaced responses, not a missing one, which the reference model
   checks at the end of every top-level test. Line ownership, tags and credits are proved on
@@ -321,12 +330,27 @@ Home node (under construction):
   was changed for the random runs (snoop data held against the copy at the snoop, a store
   after SnpOnce kept as the latest value): six of its legal sequences (three kinds at both
   widths) are rejected. This run passed before the change.
-- Targets not yet measured: the home's latency bounds (grant within 6 cycles, first message
-  within 9, memory AR within 9, completion 4 cycles after the last data, first data flit 4
-  cycles after memory R, failing memory response to irq within 16). `make synth` has not run
-  on the home; the synthesis cuts of the pipeline and the ingress did not finish (Yosys spent
-  over 30 minutes in ABC on the hazard CAM, and the ingress's queues and refusal numbers are
-  flop arrays over the 4,096-bit memory limit that should move behind the RAM wrapper).
+- Targets not yet measured as figures: the home's latency bounds (grant within 6 cycles,
+  first message within 9, memory AR within 9, completion 4 cycles after the last data,
+  first data flit 4 cycles after memory R, failing memory response to irq within 16). The
+  `home_queues_back_to_back_*` runs check the grant, memory AR and completion bounds on
+  back-to-back requests, and none of the runs prints them.
+- The home misses its layout. The ingress (411,483 cells at the default size) and the
+  request pipeline (231,966 cells, setup -5.485 ns at WC before placement) have no layout
+  cut, and `make pnr` reports each as a failed layout. The tracker set, snoop unit, data
+  buffer, memory port, egress and registers each have a cut (the tracker set, snoop unit and
+  registers at reduced tracker counts, the egress with one CPU port), and none has a
+  finished layout: five were killed in routing when the machine ran out of memory with
+  several layouts at once, after each had met hold after the clock tree, and the registers'
+  cut has not been run (*Mackerel home design*, section "Synthesis and layout").
+- The pipeline's setup miss before placement is mostly four unbuffered nets that fan out
+  from the request register across the hazard CAM's entry modules; its bank queues,
+  `pl_tk_alloc` and `pl_sn_snoop` miss as well. It has not been fixed.
+- The whole home at its default size is in `make synth`, which has not yet finished a run of
+  it. The units synthesized alone at the default size (ingress, pipeline, tracker set,
+  registers, egress, snoop unit, memory port, data buffer) are 992,703 cells together,
+  and every unit timed alone but the pipeline meets setup before placement (the ingress has
+  not been timed).
 - Mutant h018 is waived in `make mutants` by the argument in `dv/mutants/home_waivers.tsv`.
   Its eqy proof passes in `make equiv` but took 34 minutes, which CI has no room for. The
   home's proofs read the RTL with `read_slang --keep-hierarchy`, which yosys-slang calls

@@ -50,4 +50,4 @@ Either bench also fails when none of these outputs is X before reset, because th
 
 The small bridge configuration synthesizes to about 97,000 cells. Its Verilator build takes about 8 minutes on four jobs, with a peak of about 2.3 GB in Verilator and about 1.2 GB for each C++ compile, and each top-level run then takes seconds. The Icarus check takes under two minutes. Verilator's time and memory grow roughly with the cell count, so the default configuration (about 545,000 cells) needs about 13 GB and should not be built next to a layout run. It has not been built yet.
 
-The small home configuration synthesizes to about 273,000 cells in about 18 minutes. Its Verilator build took 31 minutes on two jobs with a peak of about 5 GB in Verilator, the `home_rand_small` run 13 seconds and the Icarus check about a minute.
+The small home configuration synthesizes to 247,847 cells. For an earlier form of its RTL (about 273,000 cells), synthesis took about 18 minutes, the Verilator build 31 minutes on two jobs with a peak of about 5 GB in Verilator, the `home_rand_small` run 13 seconds and the Icarus check about a minute.
