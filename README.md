@@ -177,6 +177,7 @@ Each figure names the make target that measured it.
 | containment unit alone, default configuration, before placement | under 30,000 cells | 60,862 cells | `make -C syn cut_synth CUT=containment_default` |
 | fabric port alone, default configuration, before placement | under 35,000 cells | 33,347 cells (was 59,572) | `make -C syn cut_synth CUT=fabric_port_default` |
 | default design at 333 MHz, ASAP7, before placement | no negative slack | not re-run since the containment and fabric port rework; the last run, before them and five smaller fixes, had worst setup slack +0.492 ns (WC), hold -0.002 ns (BC, before clock tree and hold repair) and 519,312 cells | `make synth` |
+| default home at 333 MHz, ASAP7, before placement | no negative slack | no result from `make synth` (its run was killed); synthesized alone, the request pipeline misses setup by 5.485 ns (WC) and every other timed unit meets it | `make synth`, `make -C syn cut_synth CUT=<unit cut>` with `syn/timing.tcl` |
 | layout of the ordering engine at 16 write and 24 read trackers and 4 streams (36,185 cells), 3,000 ps | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | setup +0.441 ns (WC) and +1.485 ns (BC), hold +0.073 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets | `make -C syn cut_layout CUT=order_16x24x4` |
 | layout of the front end at the small size, 256-bit data, 8 write and 8 read trackers, 1 stream (24,877 cells), 3,000 ps | the same | setup +1.147 ns (WC) and +1.494 ns (BC), hold +0.080 ns (WC) and +0.002 ns (BC), 0 DRC violations, 0 unrouted nets; hold repaired to a 20 ps margin (`syn/config.mk`) | `make -C syn cut_layout CUT=frontend_small` |
 | layout of the write tracker at 32 trackers and 8 streams (18,385 cells), 3,000 ps | the same | setup +0.991 ns (WC) and +1.441 ns (BC), hold +0.037 ns (WC) and +0.037 ns (BC), 0 DRC violations, 0 unrouted nets | `make -C syn cut_layout CUT=wr_tracker_32x8` (detail routing restarted once from the global route after the machine ran out of memory) |
@@ -346,8 +347,9 @@ Home node (under construction):
 - The pipeline's setup miss before placement is mostly four unbuffered nets that fan out
   from the request register across the hazard CAM's entry modules; its bank queues,
   `pl_tk_alloc` and `pl_sn_snoop` miss as well. It has not been fixed.
-- The whole home at its default size is in `make synth`, which has not yet finished a run of
-  it. The units synthesized alone at the default size (ingress, pipeline, tracker set,
+- The whole home at its default size is in `make synth`, which has not finished a run of it.
+  The one run was killed after 96 minutes, in ABC on the ingress's request unit, when the
+  machine ran out of memory with layouts running beside it. The units synthesized alone at the default size (ingress, pipeline, tracker set,
   registers, egress, snoop unit, memory port, data buffer) are 992,703 cells together,
   and every unit timed alone but the pipeline meets setup before placement (the ingress has
   not been timed).
