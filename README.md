@@ -160,7 +160,7 @@ Each figure names the make target that measured it.
 | strict reads and writes in one stream at once | 0.66 lines per cycle each way | writes 0.700, reads 0.699 | `make test` (`top_mixed_throughput_default`) |
 | commit rate of the ordering engine with every completion present | 1 line per cycle | 1.000 at 8, 32, 64 and 128 write trackers | `make test` (`order_engine_*`) |
 | failing completion at the fabric port to `irq` | 16 cycles | 9 cycles, worst over every failing completion of the 52 runs that print it; 5 or less in every run but `top_protocol_order_pair_default` (8) and `_small` (9), whose completions are unexpected messages (counted as `ERR_PROTOCOL`, not as failing completions) | `make test` (`RESULT irq_latency_max`) |
-| tests of both blocks | every run passes or is a listed known failure | 357 runs (unit, top level, home, system): in the instrumented build 337 pass and 20 are listed known failures (6 of the bridge, 14 of the home); in the plain build the 212 runs outside the home give 206 passes and 6 listed failures (there `top_rand_timeout_reenable_default` and `top_rand_timeout_unsent_read_small` fail in place of the two `top_rand_timeout_send_*` runs), and the 145 home runs, whose files have not changed since, last gave 133 passes and 12 listed failures | `make test`, `make coverage` (the runs of `make test`, instrumented) |
+| tests of both blocks | every run passes or is a listed known failure | 369 runs (unit, top level, home, system): in the instrumented build 347 pass and 22 are listed known failures (6 of the bridge, 16 of the home), `home_queues_rand_small` among them, which passes in the plain build; in the plain build the 212 runs outside the home last gave 206 passes and 6 listed failures, and the 157 home runs were not run together on the final tree (each RTL change passed the 145 older home runs with the 12 listed failures, and the 12 queue runs gave 11 passes and 1 listed failure) | `make test`, `make coverage` (the runs of `make test`, instrumented) |
 | line and branch coverage of the bridge's RTL, exclusions with reasons | 90% each | lines 98.9% (1,976 of 1,998), branches 99.8% (805 of 807), 2 exclusions; per unit in *Mackerel-IOCU verification*, section "Coverage" | `make coverage` |
 | cover points of the test plan | every one hit | 93 of 93 | `make coverage` |
 | properties proved at small sizes | every proof passes | 24 of 24 pass: ordering engine (age, fence, CAM, progress, line ownership), containment hold, top-level commit order and responses (BMC, depths 24, 15 and 17), tags, fabric credits and resend, the home's hazard CAM chains and victim rule (BMC, depths 12 and 13), with their cover runs; listed in *Mackerel-IOCU verification*, section "Formal proofs" | `make formal` |
@@ -189,7 +189,7 @@ Each figure names the make target that measured it.
 | synthesized netlist of the small bridge against the top-level testbench in Verilator, and from X in Icarus | passes | `gate_verilator_rand_small` and `gate_x_reset` pass on the current bridge RTL | `make pnr` (`dv/gate/run.sh`) |
 | synthesized netlist of the small home (247,847 cells) against the home testbench in Verilator, and from X in Icarus | passes | `gate_verilator_home_rand_small` and `gate_x_reset_home` passed on the home RTL before the ingress, hazard CAM, deadline, egress and register changes of the layout work; not run since | `make pnr` (`dv/gate/run.sh`) |
 | home: one request per cycle into the pipeline over random sets, no eviction, with every update write | 1 per cycle | 1.000 at every seed run (`home_pipeline_h5_throughput_default`, `_2_default`, deepest bank queue 4 and 5 of 12); 1.000 at the home top level | `make test` (`home_pipeline_h5_throughput_*`, `home_h5_alloc_rate_default`) |
-| home: the home's top-level runs | every run passes | 85 runs: 75 pass in the plain build (every directed flow, eviction, victim, H1, H3, H4, H5, register, memory error, poison, timeout, irq and unexpected-message run, the link reset sweeps and data runs, and random runs at the default, small, one-way and large sizes), the others fail and are listed | `make test` (`home_*`) |
+| home: the home's top-level runs | every run passes | 97 runs: 86 pass in the plain build (the rx queue and credit runs, every directed flow, eviction, victim, H1, H3, H4, H5, register, memory error, poison, timeout, irq and unexpected-message run, the link reset sweeps and data runs, and random runs at the default, small, one-way and large sizes), the others fail and are listed | `make test` (`home_*`) |
 | system: bridge and eight homes | 0.9 lines per cycle of strict writes, with and without CPU copies, and of reads | strict writes without CPU copies 1.000, with every line held by an agent 0.991, reads over 16 IDs 0.998; the producer-consumer and error runs pass with the CPU observer checking. The write figure above the bridge's own 0.918 has not been cross-checked against the bridge bench | `make test` (`system_*`) |
 
 ## Known issues
@@ -291,13 +291,15 @@ Weaknesses of the bridge found by reasoning or by a probe:
 
 Home node (under construction):
 
-- 10 of the 85 top-level runs of the home fail in the plain build and are listed with the
+- 11 of the 97 top-level runs of the home fail in the plain build and are listed with the
   symptom of their last diagnosis: requests refused after the home served them (random runs
-  at the mixed and minimum-pool sizes, H2, and the mid-traffic link reset at the mixed size),
+  at the mixed and minimum-pool sizes, among them the random queue run, H2, and the
+  mid-traffic link reset at the mixed size),
   evictions while a set has a free way, no I/O credit within the bound after an idle link
   reset, log records after a main reset, and protocol records lost among messages of several
   ports that reach the registers in one cycle.
-- `home_rand_backpressure_small` and `home_reset_main_mid_small` pass in the plain build and
+- `home_queues_rand_small` (two I/O read-snapshots refused after the home served them) and
+  `home_rand_backpressure_small` and `home_reset_main_mid_small` pass in the plain build and
   fail in the instrumented build of `make coverage`, which starts from another random initial
   state.
 - The reference model accepts the memory read of an abandoned read within 16 cycles of a link
