@@ -241,8 +241,8 @@ export HOLD_SLACK_MARGIN = $(or $(HOLD_MARGIN_$(CUT)),0)
 # The macro clock pins sit late on the clock tree, while the ports' minimum delay
 # counts from the ideal edge, so about 1,450 macro data pins missed hold by up to
 # 169 ps after the clock tree, and their repair needs more buffers than the 20% of
-# the cut's cells that repair_timing allows by default. Its repair may add buffers up to 60% of the cut. The hold checks and
-# port delays are unchanged.
+# the cut's cells that repair_timing allows by default. Its repair may add buffers
+# up to 60% of the cut. The hold checks and port delays are unchanged.
 HOLD_BUFFERS_hn_data_default = 60
 
 # The fabric port registers the data of every receive channel straight from its

@@ -1,4 +1,5 @@
-# Hold repair with a larger buffer allowance than the flow's own 20% of the design.
+# Timing repair after the clock tree and after global routing may insert buffers up to
+# HOLD_BUFFER_PERCENT of the design, where the flow's own allowance is 20%.
 rename repair_timing_helper repair_timing_helper_base
 
 proc repair_timing_helper { args } {
