@@ -108,12 +108,10 @@ Features, as specified in *Mackerel home interface* (`doc/home_interface.rst`):
 All eight units are in RTL and wired into `mkc_home`, and seven have a testbench of
 their own (the registers are tested through the home's bench). The home's bench has a
 bridge-side requester model, caching agents with small caches, a memory model with random
-latency, errors and poison, the reference model and a coherence checker; 39 of its 57 runs
-pass, among them every directed flow, eviction, error and register test, the link reset
-sweeps and random traffic at the default and large sizes. The system bench (`dv/system/`:
-the bridge, eight homes, a memory model per home, caching agents and a CPU observer) passes
-its runs and measures the system targets. The random runs at the mixed and smallest pool
-sizes, random link resets, the main reset and the timeouts still fail; see the known issues.
+latency, errors and poison, the reference model and a coherence checker. Its run counts are
+in the results table, and its failing runs are in the known issues. The system bench
+(`dv/system/`: the bridge, eight homes, a memory model per home, caching agents and a CPU
+observer) passes its runs and measures the system targets.
 
 The home's documents are *Mackerel home interface*, *Mackerel home design*
 (`doc/home_design.rst`) and *Home protocol models*.
